@@ -1,0 +1,500 @@
+Beatrice-MCR unit specification
+===============================
+
+This document specifies the units of Beatrice-MCR and the signals between them. What is seen at the block's ports and registers is specified in the Beatrice-MCR interface, which takes precedence. Shared types, widths and the configuration struct ``bmcr_cfg_t`` are defined in ``bmcr_pkg``.
+
+Block structure
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - module
+     - clock
+     - job
+   * - top level
+     - ``bmcr_top``
+     - both
+     - reset synchronizers, unit instances joined by name, the bit-clock framer
+   * - ingress
+     - ``bmcr_ingress``
+     - core
+     - AXI4-Stream packets into the rings, timestamp extension and checks, commit and first valid indices, the timestamp store
+   * - time base
+     - ``bmcr_timebase``
+     - core
+     - registered local time, time steps, word-clock edge timestamps and period, 125 us tick
+   * - scheduler
+     - ``bmcr_sched``
+     - core
+     - playout of every stream, group production for the ports, reference alignment, measurement records, the jitter-buffer RAM and its arbiter
+   * - resampler
+     - ``bmcr_resampler``
+     - core
+     - the polyphase MAC with the only two multipliers, the coefficient RAM, product jobs
+   * - codec port
+     - ``bmcr_codec_port``
+     - both
+     - asynchronous FIFO and TDM serializer of one port
+   * - framer
+     - ``bmcr_tdm_framer``
+     - bit clock
+     - word-clock capture and the bit count shared by the four ports
+   * - registers
+     - ``bmcr_regs``
+     - core
+     - APB4 slave, shadow and active configuration, commit checks, status, counters and interrupts
+   * - wrappers
+     - ``bmcr_sync``, ``bmcr_reset_sync``, ``bmcr_sp_ram``, ``bmcr_async_fifo``
+     - any
+     - two-flop synchronizer, reset synchronizer, single-port RAM, asynchronous FIFO
+
+The servo (``bmcr_servo``) and the rate estimator (``bmcr_rate_est``) are not built yet. Until they are, the scheduler's ratio inputs are tied to exactly one and the frequency word is not strobed.
+
+Conventions
+-----------
+
+Sample indices are 32 bits and wrap. Every comparison of two indices is made on their signed 32-bit difference. Times inside the block are ``bmcr_time_t``, the low 48 bits of ns followed by 16 fraction bits, and differences are taken modulo 2^64 of that unit. A pulse is high for one core cycle. Per-stream signals are arrays indexed by stream.
+
+The commit index of a stream is the index one past its newest complete frame, so every sample with a smaller index is in the ring, as received or as zero. The ring of channel c of a stream starts at buffer word ``base + c * D`` and index n of that channel sits at ring offset (slot) ``(n - n0 + s0) mod D`` for the anchor n0 and slot s0 chosen when the stream started. No unit computes that product or modulo. Each walks slots by conditional subtraction and channels by adding D.
+
+Jitter-buffer RAM
+-----------------
+
+The jitter buffer is one ``bmcr_sp_ram`` of 12,288 words of 24 bits, instantiated in the scheduler. The RAM returns read data on the cycle after the request. The arbiter grants one request a cycle, in this order:
+
+#. reference bypass reads of the scheduler,
+#. ingress data writes and resampler tap reads, alternating when both wait,
+#. ingress zero-fill writes.
+
+A grant is combinational from the requests of the same cycle. A requester must not make its valid depend on its ready. Read data goes to every reader on ``jb_rdata`` and each reader knows whether the previous cycle's grant was its own.
+
+Ingress
+-------
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``axis_req_i``, ``axis_rsp_o``
+     - in, out
+     - type parameters
+     - AXI4-Stream ingress
+   * - ``now_ns_i``
+     - in
+     - 64 bits
+     - integer ns of registered local time
+   * - ``step_i``
+     - in
+     - pulse
+     - time step: discard every queued timestamp
+   * - ``global_ctl_i``, ``stream_ctl_i``
+     - in
+     - ``bmcr_global_ctl_t``, ``bmcr_stream_ctl_t [4]``
+     - active configuration
+   * - ``restart_i``
+     - in
+     - 4 pulses
+     - stream committed: restart it at the next packet boundary
+   * - ``play_i``
+     - in
+     - ``bmcr_play_pub_t [4]``
+     - tail and horizon from the scheduler
+   * - ``pub_o``
+     - out
+     - ``bmcr_ingress_pub_t [4]``
+     - commit index and slot, first valid index, gap record
+   * - ``resync_o``
+     - out
+     - 4 pulses
+     - the stream started or resynchronized, with ``pub_o`` already showing the new anchor
+   * - ``jb_wr_valid_o``, ``jb_wr_o``, ``jb_wr_ready_i``
+     - out, out, in
+     - ``bmcr_jb_wr_t``
+     - jitter-buffer writes, ``fill`` set for zero-fill
+   * - ``ts_head_valid_o``, ``ts_head_o``, ``ts_pop_i``
+     - out, out, in
+     - ``bmcr_ts_entry_t [4]``
+     - head of each stream's timestamp queue and its pop
+   * - ``evt_o``
+     - out
+     - ``bmcr_ingress_evt_t [4]``
+     - event pulses
+
+Behaviour
+~~~~~~~~~
+
+Beats enter a holding FIFO of at least four entries, so ``tready`` stays high while the RAM port is busy. The first beat is classified by the rules of the interface. The horizon and tail come from ``play_i``. While ``play_i[s].valid`` is low the tail is the stream's first valid index and no packet is late by index.
+
+Sample b of a packet has channel ``b mod C``. The write address starts at ``base + slot`` for each frame and moves by D per channel. After the write grant of a frame's last beat the commit index moves by one and the commit slot moves by one with wrap at D. ``pub_o`` shows the new values on the next cycle.
+
+A start or resynchronization sets the commit index and first valid index to the packet's first index and the commit slot to zero, clears the gap record, discards that stream's queued timestamps and pulses ``resync_o``. The first valid index then follows the commit index so that ``commit_index - first_valid`` never exceeds D. This keeps every index comparison of the playout within 2^31.
+
+A gap writes zero to indices e to ``first_index`` - 1 of every channel with ``fill`` set, before the packet's own samples, and records ``gap_start = e`` and ``gap_end = first_index`` in ``pub_o``. The commit index moves over the gap frame by frame. A newer gap replaces the record.
+
+The overrun test of frame n is ``n - tail >= D``. A packet cut by overrun commits the frames before the cut. A packet whose beat count is not a multiple of C reports ``MALFORMED`` and discards its incomplete last frame. Only one event of each kind is reported per packet.
+
+The timestamp of an accepted packet is held until ``tlast``. If its first frame was committed, the entry ``{first_index[15:0], due[47:0]}`` is pushed into the stream's queue, or dropped if the queue holds 32 entries. The store is one ``bmcr_sp_ram`` of 128 x 64 bits with 32 entries per stream. The ingress keeps a copy of each queue's head in flops so that ``ts_head_o`` is always valid, and refills it from the RAM after a pop. ``ts_pop_i`` removes the head, and it is never raised for an empty queue. A step, a restart and a resynchronization empty the queues they concern.
+
+A restart takes effect when no packet of the stream is in progress. The stream then has no data and ``pub_o[s].active`` is low.
+
+Time base
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``time_i``
+     - in
+     - 80 bits
+     - local time
+   * - ``wclk_i``
+     - in
+     - asynchronous
+     - word clock, synchronized inside by ``bmcr_sync``
+   * - ``now_o``
+     - out
+     - 80 bits
+     - ``time_i`` registered
+   * - ``step_o``
+     - out
+     - pulse
+     - time step
+   * - ``edge_o``, ``edge_time_o``
+     - out
+     - pulse, ``bmcr_time_t``
+     - rising word-clock edge and its timestamp
+   * - ``period_o``, ``period_valid_o``
+     - out
+     - 32 bits, level
+     - difference of the last two edge timestamps, 2^-16 ns
+   * - ``tick_o``
+     - out
+     - pulse
+     - servo tick every 125,000 ns
+
+The increment is the last advance of local time that was not a step. An advance that is negative, or differs from the increment by more than one sixteenth of it, is a step. A step pulses ``step_o``, leaves the increment unchanged, invalidates the period until two more edges have been timestamped, and re-anchors the tick grid. The first advance after reset sets the increment and is never a step.
+
+A rising edge of the synchronized word clock is timestamped with the registered local time of the cycle in which the edge is detected, minus the mean latency from the pin to that cycle. The latency is L + 1/2 increments, where L is the number of whole cycles between the synchronizer's first flop and the detection cycle, and it is formed by shifts and adds of the increment.
+
+The tick grid is anchored at the first local time after reset or after a step, and ``tick_o`` pulses in the first cycle whose local time has reached the next grid point, which then moves on by 125,000 ns.
+
+Scheduler
+---------
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``global_ctl_i``, ``stream_ctl_i``, ``restart_i``
+     - in
+     - as the ingress
+     - active configuration and restart pulses
+   * - ``pub_i``, ``resync_i``
+     - in
+     - from the ingress
+     - per-stream indices
+   * - ``play_o``
+     - out
+     - ``bmcr_play_pub_t [4]``
+     - tail and horizon
+   * - ``ts_head_valid_i``, ``ts_head_i``, ``ts_pop_o``
+     - in, in, out
+     - from the ingress
+     - timestamp queues
+   * - ``edge_i``, ``edge_time_i``, ``period_i``, ``period_valid_i``
+     - in
+     - from the time base
+     - word-clock edges
+   * - ``ratio_i``
+     - in
+     - ``logic [33:0] [4]``
+     - resampling ratio of each stream, unsigned with 32 fraction bits
+   * - ``jb_wr_valid_i``, ``jb_wr_i``, ``jb_wr_ready_o``
+     - in, in, out
+     - ``bmcr_jb_wr_t``
+     - ingress writes
+   * - ``tap_rd_valid_i``, ``tap_rd_addr_i``, ``tap_rd_ready_o``
+     - in, in, out
+     - 14-bit address
+     - resampler tap reads
+   * - ``jb_rdata_o``
+     - out
+     - 24 bits
+     - RAM read data, one cycle after a read grant
+   * - ``job_valid_o``, ``job_o``, ``job_ready_i``
+     - out, out, in
+     - ``bmcr_job_t``
+     - resampler jobs
+   * - ``result_valid_i``, ``result_i``
+     - in
+     - ``bmcr_job_result_t``
+     - resampler outputs, in job order
+   * - ``port_ctl_o``
+     - out
+     - ``bmcr_port_ctl_t [4]``
+     - port configuration
+   * - ``port_live_i``
+     - in
+     - 4 levels
+     - the port's bit-clock side is out of reset
+   * - ``push_o``, ``entry_o``, ``space_i``
+     - out, out, in
+     - ``bmcr_fifo_entry_t [4]``, 5 bits
+     - port FIFO writes and free entries
+   * - ``report_valid_i``, ``report_i``
+     - in
+     - ``bmcr_group_report_t [4]``
+     - group reports
+   * - ``ref_meas_valid_o``, ``ref_meas_o``
+     - out
+     - ``bmcr_meas_t``
+     - reference measurement
+   * - ``rate_meas_valid_o``, ``rate_meas_o``
+     - out
+     - ``bmcr_meas_t``
+     - resampled stream measurement
+   * - ``status_o``, ``evt_o``
+     - out
+     - ``bmcr_stream_status_t [4]``, ``bmcr_sched_evt_t [4]``
+     - status and event pulses
+
+Groups
+~~~~~~
+
+A port's group holds F = R / 48 kHz frames of C samples in slot order. Its first entry has ``group_start`` set and every entry carries the group's 2-bit tag. A port reports every word-clock edge once it is enabled and live, with the tag t that it started or missed. On each report the scheduler produces the group with tag t + 1 for that port. If group t is still being produced when a missed report for t arrives, its remaining frames are skipped (the read position moves on without producing them) and group t + 1 is started. Entries of a skipped group that are already in the FIFO are discarded by the port.
+
+The scheduler writes an entry only when the port FIFO has room for it, counting entries whose results are still in flight. Ports are served round robin, one entry a cycle at most. A port's entries reach its FIFO in order, so a port never has bypass reads and resampler jobs in flight at once.
+
+``port_ctl_o[s].enable`` is the stream's enable and the global enable. Rate and channel count change only while the port is disabled, and the port stays disabled for at least two word-clock periods around a change.
+
+Playout
+~~~~~~~
+
+Each stream is in one of the states of ``bmcr_stream_state_e``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - entered
+     - produces
+   * - disabled
+     - reset, global or stream enable low
+     - nothing, the port is disabled
+   * - waiting
+     - enabled, restart, or ``resync_i``
+     - zero groups until ``pub_i[s].active``
+   * - aligning
+     - the reference stream has data
+     - zero groups until a frame meets the alignment rule
+   * - playing
+     - alignment (reference) or data (resampled)
+     - samples
+   * - muted
+     - reserved for holdover
+     - zero groups
+
+The reference stream is ``global_ctl_i.ref_select``. Its read index i advances by one per frame. Sample i of channel c is read from the ring when ``first_valid <= i < commit_index``. It is zero without a flag below the first valid index, and zero with ``UNDERRUN`` at or above the commit index.
+
+A resampled stream has a read position x with 32 fraction bits. It starts when ``pub_i[s].active`` is high at a group boundary, at ``x = commit_index - fill_target`` with a zero fraction. It advances by ``ratio_i[s]`` once per frame after that frame's jobs are issued. The job of channel c has ``start_slot`` at the slot of floor(x) - 31, ``ring_base = base + c * D``, and taps k from ``first_tap`` to ``end_tap - 1`` valid, where tap k reads index floor(x) - 31 + k. A tap below the first valid index is zero without a flag, and a tap at or above the commit index is zero with ``UNDERRUN``.
+
+The tail is the read index (reference) or floor(x) (resampled) minus 31. The horizon is the newest index that a produced frame has consumed, which is i for the reference and floor(x) + 32 for a resampled stream. ``play_o[s].valid`` is high while the stream is playing.
+
+Mute ramps
+~~~~~~~~~~
+
+Each stream has a mute shift from 0 (full level) to 24 (silent) that moves by one step per frame towards its target. A sample leaves as ``sample >>> shift`` (arithmetic), or zero at 24. The target is 24 while the stream is not playing and for frames whose read position n (i or floor(x)) lies in ``[gap_start - 24, gap_end)`` of the current gap record, and 0 otherwise. A stream enters playing with the shift at 24, so it ramps up over 24 frames.
+
+Reference alignment
+~~~~~~~~~~~~~~~~~~~
+
+When the scheduler produces group t + 1 after the report of group t, the departure of frame f of the new group is predicted as ``E_t + P + f * P / F``, where E_t is the timestamp of the edge that the report belongs to and P the measured period. The report of an edge always reaches the core after the time base's edge pulse for the same edge.
+
+While the reference aligns, its timestamp queue head gives an index h (extended to 32 bits against the commit index) and a target ``T = due + CODEC_LATENCY``. For each frame of a group being produced:
+
+* a head with T earlier than the frame's departure minus half a frame period is popped and discarded,
+* a head with T within half a frame period of the departure starts playing: the frame plays index h, the read index follows from it, and the state becomes playing,
+* otherwise the frame plays zero and the playout waits.
+
+A queue that holds no head leaves the frame zero. Discarding stale heads means that a stream whose timestamps are all in the past waits for the first one that is still ahead.
+
+Measurement records
+~~~~~~~~~~~~~~~~~~~
+
+While the reference plays, a produced frame whose read index equals the queue head's index records the due time and the frame's position f in its group, and pops the head. Heads that the read index has passed are popped unused. When the port reports the start of that group, ``ref_meas_o`` carries the departure ``E + f * P / F`` and the due time, with ``overshoot`` zero. A group that was missed gives no record.
+
+For a resampled stream, the frame in which floor(x) first reaches or passes the head's index records the due time, f and the overshoot, which is x minus that index with 32 fraction bits, and pops the head. Its report gives ``rate_meas_o`` in the same way.
+
+Status
+~~~~~~
+
+``status_o[s].fill`` is the commit index minus the read position in samples with 16 fraction bits. ``status_o[s].ratio`` is ``ratio_i[s]``.
+
+Resampler
+---------
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``job_valid_i``, ``job_i``, ``job_ready_o``
+     - in, in, out
+     - ``bmcr_job_t``
+     - jobs
+   * - ``result_valid_o``, ``result_o``
+     - out
+     - ``bmcr_job_result_t``
+     - one result per job, in job order
+   * - ``tap_rd_valid_o``, ``tap_rd_addr_o``, ``tap_rd_ready_i``
+     - out, out, in
+     - 14-bit address
+     - tap reads
+   * - ``jb_rdata_i``
+     - in
+     - 24 bits
+     - tap data, one cycle after the grant
+   * - ``prod_valid_i``, ``prod_i``, ``prod_ready_o``
+     - in, in, out
+     - ``bmcr_prod_req_t``
+     - product jobs
+   * - ``prod_rsp_valid_o``, ``prod_rsp_o``
+     - out
+     - 47 bits signed
+     - ``a * b``
+   * - ``coef_req_valid_i``, ``coef_req_i``, ``coef_req_ready_o``
+     - in, in, out
+     - ``bmcr_coef_req_t``
+     - coefficient table access from the registers
+   * - ``coef_rsp_valid_o``, ``coef_rsp_rdata_o``
+     - out
+     - 40 bits
+     - read data of a coefficient read
+
+Arithmetic
+~~~~~~~~~~
+
+The table word at address a holds ``coef[a]`` as a 22-bit signed value in bits 39:18 and ``delta[a]`` as an 18-bit signed value in bits 17:0, both with an LSB of 2^-21. For a consistent table ``delta[a] = coef[a + 1] - coef[a]`` with ``coef[4096]`` the peak, and the prototype h is symmetric, ``h[j] = h[8192 - j]``.
+
+A job with fraction ``frac`` computes, for taps k from 0 to 63:
+
+#. the sample ``s_k``, read from ``ring_base + ((start_slot + k) mod depth)`` if ``first_tap <= k < end_tap`` and zero otherwise,
+#. the phase ``P = frac[31:25]`` and interpolation fraction ``phi = frac[24:9]``,
+#. the point ``j0 = 128 * (63 - k) + P``,
+#. if ``j0 < 4096``, the address ``a = j0`` and weight ``w = phi``, otherwise ``a = 8191 - j0`` and ``w = 65536 - phi``, a 17-bit value,
+#. the interpolated coefficient ``c_k = ((coef[a] << 16) + delta[a] * w) >>> 15``, kept to 23 bits,
+#. the product ``s_k * c_k``, 47 bits.
+
+The 64 products are summed into a 48-bit accumulator, wrapping. The output is ``(acc + 2^21) >>> 22`` saturated to the 24-bit range, where the rounding sum is formed in 49 bits and does not wrap. The interpolated coefficient keeps the low 23 bits of the shifted sum, which wraps only for an inconsistent table. At a zero fraction tap 31 reads floor(x) at the peak of the prototype. Multiplier one forms ``delta[a] * w`` and multiplier two forms ``s_k * c_k``, each as one ``*`` in its own pipeline stage with registered operands and product.
+
+Issue
+~~~~~
+
+The datapath issues one tap a cycle and starts the next job in the cycle after the last tap of the current one. A tap whose RAM read is not granted is issued again in the next cycle, and a bubble goes down the pipeline in its place. Taps outside ``[first_tap, end_tap)`` are not read. A product job takes multiplier two in a cycle in which no tap product enters it and returns its result a fixed number of cycles later. A coefficient access from the registers waits until the current job, and a job already handed over, have issued their last taps, and no new job is accepted while one waits. A job takes 64 issue cycles plus one for each tap read that loses the RAM port, so at most 128 at full ingress load. The next job may be accepted during the last tap of the current one.
+
+Codec port and framer
+---------------------
+
+``bmcr_tdm_framer`` captures ``wclk_i`` on the rising edge of ``bclk_i``, detects its rising edge and keeps the 9-bit bit count of the word-clock period, which it hands to the four ports together with a pulse at bit 0. Each ``bmcr_codec_port`` derives its frame and slot from the bit count and its rate, and launches ``tdm_fsync_o`` and ``tdm_sdata_o`` from flops on the falling edge of ``bclk_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - domain
+     - meaning
+   * - ``push_i``, ``entry_i``, ``space_o``
+     - in, in, out
+     - core
+     - FIFO writes and free entries, counted from the synchronized read pointer
+   * - ``live_o``
+     - out
+     - core
+     - the bit-clock side is out of reset
+   * - ``report_valid_o``, ``report_o``
+     - out
+     - core
+     - one report per word-clock edge while enabled and live
+   * - ``ctl_i``
+     - in
+     - core
+     - port configuration, quasi-static
+   * - ``bit_count_i``, ``period_start_i``
+     - in
+     - bit clock
+     - from the framer
+   * - ``fsync_o``, ``sdata_o``
+     - out
+     - bit clock, falling edge
+     - TDM outputs
+
+The FIFO holds 16 entries of ``bmcr_fifo_entry_t`` with Gray-coded pointers through ``bmcr_sync``. Both pointers are reset while either domain is in reset. The port keeps an expected tag, zero after reset. At bit 0 of a word-clock period:
+
+* if the head entry has ``group_start`` set and the expected tag, the group starts: the entry plays in slot 0 of frame 0, the report carries the tag, and the expected tag moves on,
+* otherwise the period plays zero, the report carries the expected tag with ``missed`` set, and the expected tag moves on.
+
+At each later used slot of a started group the head must be a non-start entry, which is popped and played. Otherwise the slot and the rest of the group play zero. While a group plays zero, whether missed or cut short, the port pops and discards every entry that is not a group start with the expected tag. The report of an edge also carries ``underrun`` if the previous group had a slot that played zero after its start. The bit-clock side holds the report stable for the whole period and toggles a flag, which the core side synchronizes.
+
+A disabled port pops nothing, sends no report and drives frame syncs for its rate with zero data. The bit-clock side takes a new ``ctl_i`` only after it has been stable for a whole word-clock period.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``apb_req_i``, ``apb_rsp_o``, ``irq_o``
+     - in, out, out
+     - type parameters
+     - APB4 and interrupt
+   * - ``global_ctl_o``, ``stream_ctl_o``, ``loop_ctl_o``
+     - out
+     - control structs
+     - active configuration
+   * - ``restart_o``
+     - out
+     - 4 pulses
+     - a stream's active configuration changed
+   * - ``coef_req_valid_o``, ``coef_req_o``, ``coef_req_ready_i``, ``coef_rsp_valid_i``, ``coef_rsp_rdata_i``
+     - as the resampler
+     -
+     - coefficient table access
+   * - ``ingress_evt_i``, ``sched_evt_i``, ``status_i``, ``step_i``
+     - in
+     - from the units
+     - events and status
+
+The partition check runs in a small sequencer: C x D by repeated addition, then the fit and overlap tests against every other enabled active stream, one stream a few cycles at a time. The global 0-to-1 enable checks the four shadows in order, so overlaps between new partitions are tested against the ones already accepted.
+
+Wrappers
+--------
+
+``bmcr_sync`` is a two-flop synchronizer of one bit with a reset value. ``bmcr_reset_sync`` asserts its output asynchronously and releases it after two clock edges. ``bmcr_sp_ram`` has parameters ``Words`` and ``Width``, one port with ``req_i``, ``we_i``, ``addr_i``, ``wdata_i`` and ``rdata_o`` one cycle later, and no reset of its contents. Arrays over 4,096 bits map to ASAP7 macros when ``BMCR_ASAP7`` is defined: the jitter buffer to six ``fakeram7_2048x39``, the coefficient table to two by two ``fakeram7_2048x39`` and the timestamp store to one ``fakeram7_128x64``. In simulation the model starts with random contents unless ``BMCR_RAM_ZERO`` is defined. ``bmcr_async_fifo`` has Gray pointers, a free-entry count on the write side and synchronous flush inputs on both sides.
