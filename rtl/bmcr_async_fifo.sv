@@ -1,0 +1,151 @@
+module bmcr_async_fifo #(
+    parameter type EntryT = logic [31:0],
+    parameter int unsigned Depth = 16,
+    localparam int unsigned IndexW = $clog2(Depth),
+    localparam int unsigned CountW = IndexW + 1
+) (
+    input  logic               wclk_i,
+    input  logic               wrst_ni,
+    input  logic               wflush_i,
+    input  logic               push_i,
+    input  EntryT              wdata_i,
+    output logic  [CountW-1:0] space_o,
+
+    input  logic  rclk_i,
+    input  logic  rrst_ni,
+    input  logic  rflush_i,
+    input  logic  pop_i,
+    output logic  rvalid_o,
+    output EntryT rdata_o
+);
+
+  // a flush never moves a pointer by more than one, because its gray code
+  // crosses to the other side: the write flush refuses pushes and the read
+  // flush drops one entry a cycle until the fifo is empty
+
+  function automatic logic [CountW-1:0] to_gray(logic [CountW-1:0] binary);
+    return binary ^ (binary >> 1);
+  endfunction
+
+  function automatic logic [CountW-1:0] to_binary(logic [CountW-1:0] gray);
+    logic [CountW-1:0] binary;
+    binary[CountW-1] = gray[CountW-1];
+    for (int i = CountW - 2; i >= 0; i--) begin
+      binary[i] = binary[i+1] ^ gray[i];
+    end
+    return binary;
+  endfunction
+
+  EntryT              mem_q           [Depth];
+
+  logic               write_live_q;
+  logic  [CountW-1:0] write_bin_q;
+  logic  [CountW-1:0] write_gray_q;
+  logic  [CountW-1:0] read_gray_sync;
+  logic  [CountW-1:0] read_bin_sync;
+  logic  [CountW-1:0] used;
+  logic               push;
+
+  logic               read_live_q;
+  logic  [CountW-1:0] read_bin_q;
+  logic  [CountW-1:0] read_gray_q;
+  logic  [CountW-1:0] write_gray_sync;
+  logic               read_nonempty;
+  logic               pop;
+
+  // write side
+
+  assign read_bin_sync = to_binary(read_gray_sync);
+  assign used = write_bin_q - read_bin_sync;
+  assign space_o = (write_live_q && !wflush_i) ? CountW'(Depth) - used : '0;
+  assign push = push_i && (space_o != '0);
+
+  always_ff @(posedge wclk_i or negedge wrst_ni) begin
+    if (!wrst_ni) begin
+      write_live_q <= 1'b0;
+      write_bin_q  <= '0;
+      write_gray_q <= '0;
+    end else begin
+      write_live_q <= 1'b1;
+      if (push) begin
+        write_bin_q  <= write_bin_q + 1'b1;
+        write_gray_q <= to_gray(write_bin_q + 1'b1);
+      end
+    end
+  end
+
+  always_ff @(posedge wclk_i) begin
+    if (push) begin
+      mem_q[write_bin_q[IndexW-1:0]] <= wdata_i;
+    end
+  end
+
+  for (genvar b = 0; b < CountW; b++) begin : g_read_sync
+    bmcr_sync u_sync (
+        .clk_i (wclk_i),
+        .rst_ni(wrst_ni),
+        .d_i   (read_gray_q[b]),
+        .q_o   (read_gray_sync[b])
+    );
+  end
+
+  // read side
+  assign read_nonempty = read_live_q && (read_gray_q != write_gray_sync);
+  assign rvalid_o = read_nonempty && !rflush_i;
+  assign rdata_o = mem_q[read_bin_q[IndexW-1:0]];
+  assign pop = (pop_i || rflush_i) && read_nonempty;
+
+  always_ff @(posedge rclk_i or negedge rrst_ni) begin
+    if (!rrst_ni) begin
+      read_live_q <= 1'b0;
+      read_bin_q  <= '0;
+      read_gray_q <= '0;
+    end else begin
+      read_live_q <= 1'b1;
+      if (pop) begin
+        read_bin_q  <= read_bin_q + 1'b1;
+        read_gray_q <= to_gray(read_bin_q + 1'b1);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < CountW; b++) begin : g_write_sync
+    bmcr_sync u_sync (
+        .clk_i (rclk_i),
+        .rst_ni(rrst_ni),
+        .d_i   (write_gray_q[b]),
+        .q_o   (write_gray_sync[b])
+    );
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (Depth >= 2 && (Depth & (Depth - 1)) == 0)
+    else $fatal(1, "fifo depth must be a power of two");
+  end
+
+  a_no_push_when_full :
+  assert property (@(posedge wclk_i) push_i |-> space_o != '0);
+
+  a_space_range :
+  assert property (@(posedge wclk_i) write_live_q |-> used <= CountW'(Depth));
+
+  a_write_gray_one_bit :
+  assert property (@(posedge wclk_i) write_live_q && $past(
+      write_live_q
+  ) |-> $countones(
+      write_gray_q ^ $past(write_gray_q)
+  ) <= 1);
+
+  a_no_pop_when_empty :
+  assert property (@(posedge rclk_i) pop_i |-> rvalid_o);
+
+  a_read_gray_one_bit :
+  assert property (@(posedge rclk_i) read_live_q && $past(
+      read_live_q
+  ) |-> $countones(
+      read_gray_q ^ $past(read_gray_q)
+  ) <= 1);
+`endif
+
+endmodule
