@@ -1,0 +1,757 @@
+module bmcr_sched_play
+  import bmcr_pkg::*;
+#(
+    parameter bmcr_cfg_t Cfg = BmcrDefaultCfg,
+    parameter logic [StreamW-1:0] Port = '0,
+    parameter int unsigned HeadWait = 4,
+    localparam int unsigned FrameW = 2
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               enable_i,
+    input  logic                               is_ref_i,
+    input  bmcr_stream_ctl_t                   ctl_i,
+    input  logic                               restart_i,
+    input  bmcr_ingress_pub_t                  pub_i,
+    input  logic                               resync_i,
+    input  logic                [  RatioW-1:0] ratio_i,
+    input  logic                               edge_i,
+    input  logic                               live_i,
+    input  logic                               report_valid_i,
+    input  bmcr_group_report_t                 report_i,
+    input  logic                               head_valid_i,
+    input  bmcr_ts_entry_t                     head_i,
+    output logic                               pop_o,
+    output logic                               offer_valid_o,
+    output logic                               offer_job_o,
+    output logic                               offer_read_o,
+    output bmcr_job_t                          offer_o,
+    input  logic                               grant_i,
+    input  logic                               drained_i,
+    output logic                               align_valid_o,
+    output logic                [  FrameW-1:0] align_frame_o,
+    output logic                [  FrameW-1:0] align_shift_o,
+    output logic                [    DueW-1:0] align_due_o,
+    input  logic                               align_ready_i,
+    input  logic                               align_done_i,
+    input  logic                               align_stale_i,
+    input  logic                               align_start_i,
+    output logic                               meas_valid_o,
+    output logic                [  FrameW-1:0] meas_frame_o,
+    output logic                [  FrameW-1:0] meas_shift_o,
+    output logic                [    DueW-1:0] meas_due_o,
+    output logic                [PosFracW-1:0] meas_overshoot_o,
+    input  logic                               meas_ready_i,
+    output bmcr_port_ctl_t                     port_ctl_o,
+    output bmcr_play_pub_t                     play_o,
+    output bmcr_stream_status_t                status_o,
+    output bmcr_sched_evt_t                    evt_o
+);
+
+  localparam int unsigned SkipW = 4;
+  localparam int unsigned StageW = 3;
+  localparam int unsigned HoldW = 2;
+  localparam int unsigned SettleW = $clog2(HeadWait + 1);
+  localparam int unsigned RawW = SlotW + 3;
+  localparam logic [ShiftW-1:0] ShiftMute = ShiftW'(MuteShift);
+  localparam logic [IndexW-1:0] Window = IndexW'(HistoryTaps);
+  localparam logic [IndexW-1:0] Ahead = IndexW'(HistoryTaps + 1);
+  localparam logic [TapW-1:0] AllTaps = TapW'(Cfg.taps);
+  localparam logic [StageW-1:0] LastStage = 3'd6;
+
+  typedef enum logic [3:0] {
+    IdleNone,
+    IdleLost,
+    IdleDisable,
+    IdleEnable,
+    IdleResync,
+    IdleRestart,
+    IdleReference,
+    IdleAbort,
+    IdleSkip,
+    IdleFrame,
+    IdleGroup
+  } idle_action_e;
+
+  typedef enum logic [3:0] {
+    FrIdle,
+    FrSettle,
+    FrAlign,
+    FrPrep,
+    FrIssue,
+    FrDrain,
+    FrAdvance,
+    FrCarry
+  } frame_state_e;
+
+  bmcr_stream_state_e state_q;
+  frame_state_e frame_q;
+
+  // position, mute and group state
+  logic [PosW-1:0] pos_q;
+  logic [ShiftW-1:0] shift_q;
+  logic group_active_q;
+  logic [TagW-1:0] group_tag_q;
+  logic [FrameW-1:0] group_frame_q;
+  logic [FrameW-1:0] group_shift_q;
+  logic [ChanW-1:0] group_channels_q;
+  logic abort_q;
+  logic next_valid_q;
+  logic [TagW-1:0] next_tag_q;
+  logic [SkipW-1:0] skip_q;
+  logic skipping_q;
+  logic restart_pending_q;
+  logic resync_pending_q;
+  logic need_inactive_q;
+  logic is_ref_q;
+  logic [SettleW-1:0] settle_q;
+  logic align_sent_q;
+  logic carry_q;
+
+  // port control
+  logic port_enable_q;
+  bmcr_rate_e port_rate_q;
+  logic [ChanW-1:0] port_channels_q;
+  logic [HoldW-1:0] hold_q;
+
+  // measurement record of the current group
+  logic record_valid_q;
+  logic [TagW-1:0] record_tag_q;
+  logic [FrameW-1:0] record_frame_q;
+  logic [FrameW-1:0] record_shift_q;
+  logic [DueW-1:0] record_due_q;
+  logic [PosFracW-1:0] record_overshoot_q;
+  logic meas_pending_q;
+
+  // frame preparation
+  logic [StageW-1:0] stage_q;
+  logic [IndexW-1:0] snap_index_q;
+  logic [PosFracW-1:0] snap_frac_q;
+  logic [IndexW-1:0] snap_commit_q;
+  logic [SlotW-1:0] snap_slot_q;
+  logic [IndexW-1:0] snap_first_q;
+  logic snap_gap_q;
+  logic [IndexW-1:0] snap_gap_start_q;
+  logic [IndexW-1:0] snap_gap_end_q;
+  logic snap_playing_q;
+  logic snap_resampled_q;
+  logic snap_head_q;
+  bmcr_ts_entry_t snap_entry_q;
+  logic [IndexW-1:0] commit_diff_q;
+  logic [IndexW-1:0] first_diff_q;
+  logic [IndexW-1:0] gap_start_diff_q;
+  logic [IndexW-1:0] gap_end_diff_q;
+  logic [TsIndexW-1:0] head_diff_q;
+  logic [IndexW-1:0] ahead_q;
+  logic [IndexW-1:0] behind_q;
+  logic in_gap_q;
+  logic [TapW-1:0] first_tap_q;
+  logic [TapW-1:0] end_tap_q;
+  logic signed [RawW-1:0] raw_slot_q;
+  logic in_ring_q;
+  logic inside_q;
+  logic underrun_q;
+  logic [SlotW-1:0] slot_q;
+
+  // frame descriptor
+  logic desc_job_q;
+  logic desc_read_q;
+  bmcr_job_t desc_q;
+  logic [ChanW-1:0] channel_q;
+
+  // pipelined helpers
+  logic [IndexW-1:0] start_index_q;
+  logic [IndexW-1:0] head_commit_q;
+  logic [TsIndexW-1:0] head_offset_q;
+  logic [IndexW-1:0] head_index_q;
+  logic [IndexW-1:0] fill_diff_q;
+
+  // derived
+  logic [FrameW:0] group_frames;
+  logic last_frame;
+  logic head_ready;
+  logic rate_change;
+  logic ref_change;
+  logic start_ready;
+  logic report_keep;
+  logic [SkipW-1:0] skip_add_report;
+  logic [SkipW-1:0] skip_add_abort;
+  logic skip_take;
+  logic record_write;
+  logic record_pop;
+  logic align_start_now;
+  logic [ShiftW-1:0] shift_next;
+  logic target_mute;
+  logic issue_last;
+  idle_action_e idle_action;
+
+  assign group_frames = (FrameW + 1)'(1) << group_shift_q;
+  assign last_frame   = ({1'b0, group_frame_q} + 1'b1) == group_frames;
+  assign head_ready   = head_valid_i && (settle_q == '0);
+  assign rate_change  = (port_rate_q != ctl_i.rate) || (port_channels_q != ctl_i.channels);
+  assign ref_change   = is_ref_q != is_ref_i;
+  assign start_ready  = pub_i.active && !need_inactive_q;
+  assign report_keep  = group_active_q && (group_tag_q == report_i.tag) && !report_i.missed;
+  assign issue_last   = (channel_q + 1'b1) >= group_channels_q;
+
+  // the enable arrives on its own and the latency belongs to the ingress
+  logic unused_ctl;
+  assign unused_ctl = ^{ctl_i.enable, ctl_i.latency_ns};
+
+  // port configuration, held disabled for two periods around a change
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_enable_q <= 1'b0;
+      port_rate_q <= Rate48k;
+      port_channels_q <= '0;
+      hold_q <= '0;
+    end else if (port_enable_q) begin
+      if (!enable_i || rate_change) begin
+        port_enable_q <= 1'b0;
+        hold_q <= HoldW'(2);
+      end
+    end else if (hold_q != '0) begin
+      if (edge_i) begin
+        hold_q <= hold_q - 1'b1;
+      end
+    end else if (rate_change) begin
+      port_rate_q <= ctl_i.rate;
+      port_channels_q <= ctl_i.channels;
+      hold_q <= HoldW'(2);
+    end else if (enable_i) begin
+      port_enable_q <= 1'b1;
+    end
+  end
+
+  assign port_ctl_o.enable = port_enable_q;
+  assign port_ctl_o.rate = port_rate_q;
+  assign port_ctl_o.channels = port_channels_q;
+
+  // index helpers
+  always_ff @(posedge clk_i) begin
+    start_index_q <= pub_i.commit_index - IndexW'(ctl_i.fill_target);
+    head_commit_q <= pub_i.commit_index;
+    head_offset_q <= head_i.index - pub_i.commit_index[TsIndexW-1:0];
+    head_index_q  <= head_commit_q + IndexW'(signed'(head_offset_q));
+    fill_diff_q   <= pub_i.commit_index - pos_q[PosW-1:PosFracW];
+  end
+
+  // alignment verdicts
+  assign align_start_now = (frame_q == FrAlign) && align_done_i && align_start_i;
+
+  // head check of a playing frame
+  assign record_pop = (frame_q == FrPrep) && (stage_q == 3'd2) && snap_head_q && snap_playing_q
+      && !head_diff_q[TsIndexW-1];
+  assign record_write = record_pop && (head_diff_q == '0)
+      && !(record_valid_q && (record_tag_q == group_tag_q));
+
+  // mute step
+  assign target_mute = !snap_playing_q || in_gap_q;
+
+  always_comb begin
+    shift_next = shift_q;
+    if (target_mute && (shift_q != ShiftMute)) begin
+      shift_next = shift_q + 1'b1;
+    end else if (!target_mute && (shift_q != '0)) begin
+      shift_next = shift_q - 1'b1;
+    end
+  end
+
+  // what an idle frame slot does, by priority
+  always_comb begin
+    idle_action = IdleNone;
+    if (frame_q != FrIdle) begin
+      idle_action = IdleNone;
+    end else if (!live_i) begin
+      idle_action = IdleLost;
+    end else if (!enable_i && (state_q != StDisabled)) begin
+      idle_action = IdleDisable;
+    end else if (enable_i && (state_q == StDisabled)) begin
+      idle_action = IdleEnable;
+    end else if (resync_pending_q) begin
+      idle_action = IdleResync;
+    end else if (restart_pending_q && !group_active_q) begin
+      idle_action = IdleRestart;
+    end else if (ref_change) begin
+      idle_action = IdleReference;
+    end else if (group_active_q && abort_q) begin
+      idle_action = IdleAbort;
+    end else if (skip_q != '0) begin
+      idle_action = IdleSkip;
+    end else if (group_active_q) begin
+      idle_action = IdleFrame;
+    end else if (next_valid_q && !report_valid_i) begin
+      idle_action = IdleGroup;
+    end
+  end
+
+  // skip accounting
+  always_comb begin
+    skip_add_report = '0;
+    if (report_valid_i && next_valid_q) begin
+      skip_add_report = SkipW'(group_frames);
+    end
+    skip_add_abort = '0;
+    if (idle_action == IdleAbort) begin
+      skip_add_abort = SkipW'(group_frames) - SkipW'(group_frame_q);
+    end else if ((frame_q == FrCarry) && !skipping_q && abort_q && !last_frame) begin
+      skip_add_abort = SkipW'(group_frames) - SkipW'(group_frame_q) - 1'b1;
+    end
+  end
+
+  assign skip_take = (frame_q == FrCarry) && skipping_q;
+
+  // stream and frame control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StDisabled;
+      frame_q <= FrIdle;
+      pos_q <= '0;
+      shift_q <= ShiftMute;
+      group_active_q <= 1'b0;
+      group_tag_q <= '0;
+      group_frame_q <= '0;
+      group_shift_q <= '0;
+      group_channels_q <= '0;
+      abort_q <= 1'b0;
+      next_valid_q <= 1'b0;
+      next_tag_q <= '0;
+      skip_q <= '0;
+      skipping_q <= 1'b0;
+      restart_pending_q <= 1'b0;
+      resync_pending_q <= 1'b0;
+      need_inactive_q <= 1'b0;
+      is_ref_q <= 1'b0;
+      settle_q <= '0;
+      align_sent_q <= 1'b0;
+      carry_q <= 1'b0;
+      stage_q <= '0;
+      channel_q <= '0;
+      desc_job_q <= 1'b0;
+      desc_read_q <= 1'b0;
+      pop_o <= 1'b0;
+    end else begin
+      pop_o <= 1'b0;
+      if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+      if (restart_i) begin
+        restart_pending_q <= 1'b1;
+        need_inactive_q   <= 1'b1;
+      end else if (!pub_i.active) begin
+        need_inactive_q <= 1'b0;
+      end
+      if (resync_i) begin
+        resync_pending_q <= 1'b1;
+      end
+
+      // reports
+      skip_q <= skip_q + skip_add_report + skip_add_abort - SkipW'(skip_take);
+      if (report_valid_i) begin
+        next_valid_q <= 1'b1;
+        next_tag_q   <= report_i.tag + 1'b1;
+        if (group_active_q && !report_keep) begin
+          abort_q <= 1'b1;
+        end
+      end
+
+      unique case (frame_q)
+        FrIdle: begin
+          unique case (idle_action)
+            IdleLost: begin
+              group_active_q <= 1'b0;
+              next_valid_q <= 1'b0;
+              abort_q <= 1'b0;
+              skip_q <= '0;
+              if (state_q != StDisabled) begin
+                state_q <= enable_i ? StWaiting : StDisabled;
+              end
+            end
+            IdleDisable: state_q <= StDisabled;
+            IdleEnable: begin
+              state_q <= StWaiting;
+              shift_q <= ShiftMute;
+            end
+            IdleResync: begin
+              resync_pending_q <= 1'b0;
+              if (state_q != StDisabled) begin
+                state_q <= StWaiting;
+              end
+            end
+            IdleRestart: begin
+              restart_pending_q <= 1'b0;
+              if (state_q != StDisabled) begin
+                state_q <= StWaiting;
+              end
+            end
+            IdleReference: begin
+              is_ref_q <= is_ref_i;
+              if (is_ref_i && ((state_q == StPlaying) || (state_q == StMuted))) begin
+                state_q <= StAligning;
+              end else if (!is_ref_i && (state_q == StAligning)) begin
+                state_q <= StWaiting;
+              end else if (!is_ref_i && (state_q == StPlaying) && ($signed(
+                      fill_diff_q
+                  ) < $signed(
+                      IndexW'(ctl_i.packet_frames) + Ahead
+                  ))) begin
+                // too little look-ahead to convert in place, so restart from the fill target
+                state_q <= StWaiting;
+              end
+            end
+            IdleAbort: begin
+              group_active_q <= 1'b0;
+              abort_q <= 1'b0;
+            end
+            IdleSkip: begin
+              skipping_q <= 1'b1;
+              frame_q <= FrAdvance;
+            end
+            IdleFrame: frame_q <= FrSettle;
+            IdleGroup: begin
+              next_valid_q <= 1'b0;
+              group_active_q <= 1'b1;
+              group_tag_q <= next_tag_q;
+              group_frame_q <= '0;
+              group_shift_q <= FrameW'(port_rate_q);
+              group_channels_q <= port_channels_q;
+              if ((state_q == StWaiting) && start_ready) begin
+                if (is_ref_q) begin
+                  state_q <= StAligning;
+                end else begin
+                  state_q <= StPlaying;
+                  pos_q   <= {start_index_q, PosFracW'(0)};
+                  shift_q <= ShiftMute;
+                end
+              end
+            end
+            default: ;
+          endcase
+        end
+
+        FrSettle: begin
+          if (settle_q == '0) begin
+            if ((state_q == StAligning) && is_ref_q && head_valid_i) begin
+              frame_q <= FrAlign;
+              align_sent_q <= 1'b0;
+            end else begin
+              frame_q <= FrPrep;
+              stage_q <= '0;
+            end
+          end
+        end
+
+        FrAlign: begin
+          if (align_ready_i) begin
+            align_sent_q <= 1'b1;
+          end
+          if (align_done_i) begin
+            if (align_stale_i) begin
+              pop_o <= 1'b1;
+              settle_q <= SettleW'(HeadWait);
+              frame_q <= FrSettle;
+            end else begin
+              if (align_start_i) begin
+                pop_o <= 1'b1;
+                settle_q <= SettleW'(HeadWait);
+                state_q <= StPlaying;
+                pos_q <= {head_index_q, PosFracW'(0)};
+                shift_q <= ShiftMute;
+              end
+              frame_q <= FrPrep;
+              stage_q <= '0;
+            end
+          end
+        end
+
+        FrPrep: begin
+          stage_q <= stage_q + 1'b1;
+          if (stage_q == 3'd2 && record_pop) begin
+            pop_o <= 1'b1;
+            settle_q <= SettleW'(HeadWait);
+          end
+          if (stage_q == 3'd3) begin
+            shift_q <= shift_next;
+          end
+          if (stage_q == LastStage) begin
+            frame_q <= FrIssue;
+            channel_q <= '0;
+            desc_job_q <= snap_playing_q && snap_resampled_q && (shift_q != ShiftMute)
+                && (first_tap_q < end_tap_q);
+            desc_read_q <= snap_playing_q && !snap_resampled_q && (shift_q != ShiftMute)
+                && inside_q;
+          end
+        end
+
+        FrIssue: begin
+          if (abort_q || !live_i || (group_channels_q == '0)) begin
+            frame_q <= FrDrain;
+          end else if (grant_i) begin
+            channel_q <= channel_q + 1'b1;
+            if (issue_last) begin
+              frame_q <= FrDrain;
+            end
+          end
+        end
+
+        FrDrain: begin
+          if (drained_i) begin
+            frame_q <= FrAdvance;
+            skipping_q <= 1'b0;
+          end
+        end
+
+        FrAdvance: begin
+          frame_q <= FrCarry;
+          carry_q <= 1'b0;
+          if ((state_q == StPlaying) && !is_ref_q) begin
+            {carry_q, pos_q[PosFracW-1:0]} <= {1'b0, pos_q[PosFracW-1:0]}
+                + {1'b0, ratio_i[PosFracW-1:0]};
+          end
+        end
+
+        FrCarry: begin
+          frame_q <= FrIdle;
+          if (state_q == StPlaying) begin
+            if (is_ref_q) begin
+              pos_q[PosW-1:PosFracW] <= pos_q[PosW-1:PosFracW] + 1'b1;
+            end else begin
+              pos_q[PosW-1:PosFracW] <= pos_q[PosW-1:PosFracW]
+                  + IndexW'(ratio_i[RatioW-1:PosFracW]) + IndexW'(carry_q);
+            end
+          end
+          if (!skipping_q) begin
+            group_frame_q <= group_frame_q + 1'b1;
+            if (last_frame || abort_q) begin
+              group_active_q <= 1'b0;
+              abort_q <= 1'b0;
+            end
+          end
+          skipping_q <= 1'b0;
+        end
+
+        default: frame_q <= FrIdle;
+      endcase
+    end
+  end
+
+  // alignment request
+  assign align_valid_o = (frame_q == FrAlign) && !align_sent_q;
+  assign align_frame_o = group_frame_q;
+  assign align_shift_o = group_shift_q;
+  assign align_due_o   = head_i.due_ns;
+
+  // frame preparation datapath
+  always_ff @(posedge clk_i) begin
+    unique case (stage_q)
+      3'd0: begin
+        snap_index_q <= pos_q[PosW-1:PosFracW];
+        snap_frac_q <= pos_q[PosFracW-1:0];
+        snap_commit_q <= pub_i.commit_index;
+        snap_slot_q <= pub_i.commit_slot;
+        snap_first_q <= pub_i.first_valid;
+        snap_gap_q <= pub_i.gap_valid;
+        snap_gap_start_q <= pub_i.gap_start;
+        snap_gap_end_q <= pub_i.gap_end;
+        snap_playing_q <= state_q == StPlaying;
+        snap_resampled_q <= !is_ref_q;
+        snap_head_q <= head_ready;
+        snap_entry_q <= head_i;
+      end
+      3'd1: begin
+        commit_diff_q <= snap_commit_q - snap_index_q;
+        first_diff_q <= snap_first_q - snap_index_q;
+        gap_start_diff_q <= snap_index_q - snap_gap_start_q;
+        gap_end_diff_q <= snap_index_q - snap_gap_end_q;
+        head_diff_q <= snap_index_q[TsIndexW-1:0] - snap_entry_q.index;
+      end
+      3'd2: begin
+        // the window starts 31 samples behind floor(x)
+        ahead_q <= snap_resampled_q ? commit_diff_q + Window : commit_diff_q;
+        behind_q <= snap_resampled_q ? first_diff_q + Window : first_diff_q;
+        in_gap_q <= snap_gap_q && ($signed(
+            gap_start_diff_q
+        ) >= -$signed(
+            IndexW'(MuteShift)
+        )) && $signed(
+            gap_end_diff_q
+        ) < 0;
+      end
+      3'd3: begin
+        if ($signed(ahead_q) <= 0) begin
+          end_tap_q <= '0;
+        end else if ($signed(ahead_q) >= $signed(IndexW'(AllTaps))) begin
+          end_tap_q <= AllTaps;
+        end else begin
+          end_tap_q <= TapW'(ahead_q);
+        end
+        if ($signed(behind_q) <= 0) begin
+          first_tap_q <= '0;
+        end else if ($signed(behind_q) >= $signed(IndexW'(AllTaps))) begin
+          first_tap_q <= AllTaps;
+        end else begin
+          first_tap_q <= TapW'(behind_q);
+        end
+        raw_slot_q <= $signed({3'b0, snap_slot_q}) - $signed({1'b0, ahead_q[SlotW+1:0]});
+        in_ring_q <= ($signed(ahead_q) > 0) && (ahead_q <= {ctl_i.depth, 1'b0});
+        inside_q <= ($signed(ahead_q) > 0) && ($signed(behind_q) <= 0);
+        underrun_q <= snap_resampled_q ? ($signed(
+            ahead_q
+        ) < $signed(
+            IndexW'(AllTaps)
+        )) : ($signed(
+            ahead_q
+        ) <= 0);
+      end
+      3'd4: begin
+        if (raw_slot_q < 0) begin
+          raw_slot_q <= raw_slot_q + $signed({3'b0, ctl_i.depth});
+        end
+      end
+      3'd5: begin
+        if (!in_ring_q) begin
+          slot_q <= snap_slot_q;
+        end else if (raw_slot_q < 0) begin
+          slot_q <= SlotW'(raw_slot_q + $signed({3'b0, ctl_i.depth}));
+        end else begin
+          slot_q <= SlotW'(raw_slot_q);
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // descriptor
+  always_ff @(posedge clk_i) begin
+    if ((frame_q == FrPrep) && (stage_q == LastStage)) begin
+      desc_q.ring_base <= snap_resampled_q ? ctl_i.base : ctl_i.base + slot_q;
+      desc_q.depth <= ctl_i.depth;
+      desc_q.start_slot <= slot_q;
+      desc_q.first_tap <= first_tap_q;
+      desc_q.end_tap <= end_tap_q;
+      desc_q.frac <= snap_frac_q;
+      desc_q.tag.port <= Port;
+      desc_q.tag.group_start <= group_frame_q == '0;
+      desc_q.tag.tag <= group_tag_q;
+      desc_q.tag.shift <= shift_q;
+    end else if ((frame_q == FrIssue) && grant_i) begin
+      desc_q.ring_base <= desc_q.ring_base + ctl_i.depth;
+      desc_q.tag.group_start <= 1'b0;
+    end
+  end
+
+  assign offer_valid_o = (frame_q == FrIssue) && !abort_q && live_i && (group_channels_q != '0);
+  assign offer_job_o = desc_job_q;
+  assign offer_read_o = desc_read_q;
+  assign offer_o = desc_q;
+
+  // measurement records
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_valid_q <= 1'b0;
+      record_tag_q <= '0;
+      record_frame_q <= '0;
+      record_shift_q <= '0;
+      record_due_q <= '0;
+      record_overshoot_q <= '0;
+      meas_pending_q <= 1'b0;
+      meas_frame_o <= '0;
+      meas_shift_o <= '0;
+      meas_due_o <= '0;
+      meas_overshoot_o <= '0;
+    end else begin
+      if (meas_ready_i) begin
+        meas_pending_q <= 1'b0;
+      end
+      if (report_valid_i && record_valid_q) begin
+        record_valid_q <= 1'b0;
+        if ((record_tag_q == report_i.tag) && !report_i.missed) begin
+          meas_pending_q <= 1'b1;
+          meas_frame_o <= record_frame_q;
+          meas_shift_o <= record_shift_q;
+          meas_due_o <= record_due_q;
+          meas_overshoot_o <= record_overshoot_q;
+        end
+      end
+      if (align_start_now || record_write) begin
+        record_valid_q <= 1'b1;
+        record_tag_q <= group_tag_q;
+        record_frame_q <= group_frame_q;
+        record_shift_q <= group_shift_q;
+        record_due_q <= align_start_now ? head_i.due_ns : snap_entry_q.due_ns;
+        record_overshoot_q <= (align_start_now || !snap_resampled_q) ? '0 : snap_frac_q;
+      end
+    end
+  end
+
+  assign meas_valid_o = meas_pending_q;
+
+  // tail, horizon, status and events
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      play_o <= '0;
+      status_o <= '0;
+      evt_o <= '0;
+    end else begin
+      play_o.valid <= state_q == StPlaying;
+      play_o.tail <= pos_q[PosW-1:PosFracW] - Window;
+      play_o.horizon <= is_ref_q ? pos_q[PosW-1:PosFracW] : pos_q[PosW-1:PosFracW] + Ahead;
+      status_o.state <= state_q;
+      status_o.ratio <= ratio_i;
+      if (state_q != StPlaying) begin
+        status_o.fill <= '0;
+      end else if ($signed(fill_diff_q) >= $signed(IndexW'(1) << (IndexW - FracW - 1))) begin
+        status_o.fill <= 32'h7fff_ffff;
+      end else if ($signed(fill_diff_q) < -$signed(IndexW'(1) << (IndexW - FracW - 1))) begin
+        status_o.fill <= 32'h8000_0000;
+      end else begin
+        status_o.fill <= {fill_diff_q[IndexW-FracW-1:0], FracW'(0)}
+            - {FracW'(0), pos_q[PosFracW-1:PosFracW-FracW]};
+      end
+      evt_o.underrun <= (frame_q == FrPrep) && (stage_q == 3'd4) && snap_playing_q && underrun_q;
+      evt_o.group_missed <= report_valid_i && report_i.missed && (state_q == StPlaying);
+      evt_o.port_underrun <= report_valid_i && report_i.underrun && (state_q == StPlaying);
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_tail_monotonic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (play_o.valid && $past(
+      play_o.valid
+  ) && ($past(
+      state_q
+  ) == StPlaying) && (state_q == StPlaying) && (is_ref_q == $past(
+      is_ref_q
+  ))) |-> $signed(
+      play_o.tail - $past(play_o.tail)
+  ) >= 0 && $signed(
+      play_o.horizon - $past(play_o.horizon)
+  ) >= 0);
+
+  a_read_inside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (frame_q == FrIssue) && desc_read_q |-> inside_q && !underrun_q);
+
+  a_underrun_flagged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (frame_q == FrPrep) && (stage_q == 3'd4) && snap_playing_q && !snap_resampled_q
+      && ($signed(
+      ahead_q
+  ) <= 0) |=> evt_o.underrun);
+
+  a_job_taps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      offer_valid_o && offer_job_o |-> (offer_o.first_tap < offer_o.end_tap)
+          && (offer_o.end_tap <= AllTaps) && (offer_o.start_slot < offer_o.depth));
+
+  a_offer_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(offer_job_o && offer_read_o));
+
+  a_pop_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_o |-> head_valid_i);
+
+  a_skip_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skip_q <= SkipW'(12));
+`endif
+
+endmodule
