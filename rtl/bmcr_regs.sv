@@ -1,0 +1,646 @@
+module bmcr_regs
+  import bmcr_pkg::*;
+#(
+    parameter bmcr_cfg_t Cfg = BmcrDefaultCfg,
+    parameter type apb_req_t = bmcr_apb_req_t,
+    parameter type apb_rsp_t = bmcr_apb_rsp_t
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  apb_req_t                             apb_req_i,
+    output apb_rsp_t                             apb_rsp_o,
+    output logic                                 irq_o,
+    output bmcr_global_ctl_t                     global_ctl_o,
+    output bmcr_stream_ctl_t                     stream_ctl_o    [NumStreams],
+    output bmcr_loop_ctl_t                       loop_ctl_o,
+    output logic                [NumStreams-1:0] restart_o,
+    output logic                                 coef_req_valid_o,
+    output bmcr_coef_req_t                       coef_req_o,
+    input  logic                                 coef_req_ready_i,
+    input  logic                                 coef_rsp_valid_i,
+    input  logic                [ CoefWordW-1:0] coef_rsp_rdata_i,
+    input  bmcr_ingress_evt_t                    ingress_evt_i   [NumStreams],
+    input  bmcr_sched_evt_t                      sched_evt_i     [NumStreams],
+    input  bmcr_stream_status_t                  status_i        [NumStreams],
+    input  logic                                 step_i
+);
+
+  localparam int unsigned StrobeW = ApbDataW / 8;
+  localparam int unsigned CoefHighW = CoefWordW - ApbDataW;
+  localparam int unsigned GlobalIrqW = 2;
+  localparam logic [ApbDataW-1:0] IdValue = 32'h424D_4352;
+  localparam int unsigned WordLsb = 2;
+  localparam int unsigned GlobalWordW = 5;
+  localparam int unsigned StreamWordW = 4;
+  localparam int unsigned GlobalWords = 2 ** GlobalWordW;
+  localparam int unsigned StreamWords = 2 ** StreamWordW;
+
+  // global offsets
+  localparam logic [ApbAddrW-1:0] AddrId = 12'h000;
+  localparam logic [ApbAddrW-1:0] AddrCtrl = 12'h004;
+  localparam logic [ApbAddrW-1:0] AddrCommit = 12'h008;
+  localparam logic [ApbAddrW-1:0] AddrStatus = 12'h00C;
+  localparam logic [ApbAddrW-1:0] AddrIrqStatus = 12'h010;
+  localparam logic [ApbAddrW-1:0] AddrIrqEnable = 12'h014;
+  localparam logic [ApbAddrW-1:0] AddrCoefIndex = 12'h020;
+  localparam logic [ApbAddrW-1:0] AddrCoefDataLo = 12'h024;
+  localparam logic [ApbAddrW-1:0] AddrCoefDataHi = 12'h028;
+  localparam logic [ApbAddrW-1:0] AddrServoAcq = 12'h040;
+  localparam logic [ApbAddrW-1:0] AddrServoTrk = 12'h044;
+  localparam logic [ApbAddrW-1:0] AddrLockThreshold = 12'h048;
+  localparam logic [ApbAddrW-1:0] AddrUnlockThreshold = 12'h04C;
+  localparam logic [ApbAddrW-1:0] AddrLockCount = 12'h050;
+  localparam logic [ApbAddrW-1:0] AddrHoldoverTicks = 12'h054;
+  localparam logic [ApbAddrW-1:0] AddrFreqLimit = 12'h058;
+  localparam logic [ApbAddrW-1:0] AddrCodecLatency = 12'h05C;
+  localparam logic [ApbAddrW-1:0] AddrRateShifts = 12'h060;
+  localparam logic [ApbAddrW-1:0] AddrFillShifts = 12'h064;
+  localparam logic [ApbAddrW-1:0] AddrFillLimit = 12'h068;
+  localparam logic [ApbAddrW-1:0] AddrServoFreq = 12'h070;
+  localparam logic [ApbAddrW-1:0] AddrServoPhaseError = 12'h074;
+
+  // stream page, words that hold a register and words that are read-only
+  localparam logic [3:0] StreamPage = 4'h1;
+  localparam logic [StreamWords-1:0] StreamMapped = 16'hFF7F;
+  localparam logic [StreamWords-1:0] StreamReadOnly = 16'h0F00;
+
+  // field positions
+  localparam int unsigned CtrlRefLsb = 4;
+  localparam int unsigned CommitRefBit = 4;
+  localparam int unsigned StatusBusyBit = 3;
+  localparam int unsigned StatusRefLsb = 4;
+  localparam int unsigned IrqStreamLsb = 4;
+  localparam int unsigned ShiftKiLsb = 8;
+
+  // global interrupt bits
+  localparam int unsigned IrqServoLockChange = 0;
+  localparam int unsigned IrqTimeStep = 1;
+
+  // loop defaults
+  localparam bmcr_loop_ctl_t LoopDefault = '{
+      acq_kp_shift: ShiftW'(7),
+      acq_ki_shift: ShiftW'(15),
+      trk_kp_shift: ShiftW'(10),
+      trk_ki_shift: ShiftW'(21),
+      lock_threshold: ErrorW'(32'd3_276_800),
+      unlock_threshold: ErrorW'(32'd32_768_000),
+      lock_count: 8'd16,
+      holdover_ticks: 16'd80,
+      freq_limit: FreqW'(32'd4_294_967),
+      rate_kp_shift: ShiftW'(8),
+      rate_ki_shift: ShiftW'(17),
+      fill_kp_shift: -6'sd4,
+      fill_ki_shift: 6'sd8,
+      fill_limit: ErrorW'(32'd655_360_000)
+  };
+
+  typedef enum logic [5:0] {
+    RegNone,
+    RegId,
+    RegCtrl,
+    RegCommit,
+    RegStatus,
+    RegIrqStatus,
+    RegIrqEnable,
+    RegCoefIndex,
+    RegCoefDataLo,
+    RegCoefDataHi,
+    RegServoAcq,
+    RegServoTrk,
+    RegLockThreshold,
+    RegUnlockThreshold,
+    RegLockCount,
+    RegHoldoverTicks,
+    RegFreqLimit,
+    RegCodecLatency,
+    RegRateShifts,
+    RegFillShifts,
+    RegFillLimit,
+    RegServoFreq,
+    RegServoPhaseError,
+    RegStream
+  } reg_e;
+
+  typedef enum logic [1:0] {
+    CoefIdle,
+    CoefRequest,
+    CoefResponse,
+    CoefDone
+  } coef_state_e;
+
+  function automatic reg_e decode(logic [ApbAddrW-1:0] addr);
+    reg_e target;
+    target = RegNone;
+    if (addr[1:0] == 2'b00) begin
+      if (addr[ApbAddrW-1:8] == StreamPage) begin
+        if (StreamMapped[addr[WordLsb+:StreamWordW]]) begin
+          target = RegStream;
+        end
+      end else begin
+        case (addr)
+          AddrId: target = RegId;
+          AddrCtrl: target = RegCtrl;
+          AddrCommit: target = RegCommit;
+          AddrStatus: target = RegStatus;
+          AddrIrqStatus: target = RegIrqStatus;
+          AddrIrqEnable: target = RegIrqEnable;
+          AddrCoefIndex: target = RegCoefIndex;
+          AddrCoefDataLo: target = RegCoefDataLo;
+          AddrCoefDataHi: target = RegCoefDataHi;
+          AddrServoAcq: target = RegServoAcq;
+          AddrServoTrk: target = RegServoTrk;
+          AddrLockThreshold: target = RegLockThreshold;
+          AddrUnlockThreshold: target = RegUnlockThreshold;
+          AddrLockCount: target = RegLockCount;
+          AddrHoldoverTicks: target = RegHoldoverTicks;
+          AddrFreqLimit: target = RegFreqLimit;
+          AddrCodecLatency: target = RegCodecLatency;
+          AddrRateShifts: target = RegRateShifts;
+          AddrFillShifts: target = RegFillShifts;
+          AddrFillLimit: target = RegFillLimit;
+          AddrServoFreq: target = RegServoFreq;
+          AddrServoPhaseError: target = RegServoPhaseError;
+          default: target = RegNone;
+        endcase
+      end
+    end
+    return target;
+  endfunction
+
+  function automatic logic read_only(reg_e target, logic [StreamWordW-1:0] word);
+    case (target)
+      RegId, RegStatus, RegServoFreq, RegServoPhaseError: return 1'b1;
+      RegStream: return StreamReadOnly[word];
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic [ApbDataW-1:0] merge_lanes(
+      logic [ApbDataW-1:0] old_word, logic [ApbDataW-1:0] new_word, logic [StrobeW-1:0] strobe);
+    logic [ApbDataW-1:0] merged;
+    for (int b = 0; b < StrobeW; b++) begin
+      merged[8*b+:8] = strobe[b] ? new_word[8*b+:8] : old_word[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  function automatic logic [ApbDataW-1:0] shift_pair(logic [ShiftW:0] kp, logic [ShiftW:0] ki);
+    return ApbDataW'(kp) | (ApbDataW'(ki) << ShiftKiLsb);
+  endfunction
+
+  // register state
+  logic enable_q;
+  logic [StreamW-1:0] ref_shadow_q;
+  logic [StreamW-1:0] ref_active_q;
+  logic [GlobalIrqW-1:0] irq_enable_q;
+  logic time_step_q;
+  logic [CoefAddrW-1:0] coef_index_q;
+  logic [CoefWordW-1:0] coef_hold_q;
+  bmcr_loop_ctl_t loop_q;
+  logic signed [31:0] codec_latency_q;
+  bmcr_stream_ctl_t shadow[NumStreams];
+  bmcr_stream_ctl_t active[NumStreams];
+  logic irq_q;
+
+  // commit sequencer
+  logic [NumStreams-1:0] commit;
+  logic sweep;
+  logic [NumStreams-1:0] restart;
+  logic [NumStreams-1:0] refuse;
+  logic commit_busy;
+  logic sweep_busy;
+
+  bmcr_regs_commit #(
+      .Cfg(Cfg)
+  ) u_commit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .shadow_i    (shadow),
+      .commit_i    (commit),
+      .sweep_i     (sweep),
+      .active_o    (active),
+      .restart_o   (restart),
+      .refuse_o    (refuse),
+      .busy_o      (commit_busy),
+      .sweep_busy_o(sweep_busy)
+  );
+
+  // status and interrupt terms
+  logic global_enable;
+  logic [GlobalIrqW-1:0] global_irq;
+  logic [NumStreams-1:0] stream_irq;
+  logic [ApbDataW-1:0] stream_words[NumStreams][StreamWords];
+
+  assign global_enable = enable_q && !sweep_busy;
+  assign global_irq[IrqServoLockChange] = 1'b0;
+  assign global_irq[IrqTimeStep] = time_step_q;
+
+  // read mux, evaluated in the setup phase
+  reg_e read_target;
+  logic [StreamW-1:0] read_stream;
+  logic [ApbDataW-1:0] read_data;
+  logic read_error;
+
+  assign read_target = decode(apb_req_i.paddr);
+  assign read_stream = apb_req_i.paddr[7:6];
+  assign read_error = (read_target == RegNone) || (apb_req_i.pwrite && read_only(
+      read_target, apb_req_i.paddr[WordLsb+:StreamWordW]
+  ));
+
+  // words of the global page and of each stream page, then one mux on the address
+  logic [ApbDataW-1:0] global_words[GlobalWords];
+  logic global_page;
+  logic stream_page;
+
+  always_comb begin
+    global_words = '{default: '0};
+    global_words[AddrId[WordLsb+:GlobalWordW]] = IdValue;
+    global_words[AddrCtrl[WordLsb+:GlobalWordW]] = ApbDataW'(enable_q) |
+        (ApbDataW'(ref_shadow_q) << CtrlRefLsb);
+    global_words[AddrStatus[WordLsb+:GlobalWordW]] = ApbDataW'(global_enable) |
+        (ApbDataW'(commit_busy) << StatusBusyBit) | (ApbDataW'(ref_active_q) << StatusRefLsb);
+    global_words[AddrIrqStatus[WordLsb+:GlobalWordW]] = ApbDataW'(global_irq) |
+        (ApbDataW'(stream_irq) << IrqStreamLsb);
+    global_words[AddrIrqEnable[WordLsb+:GlobalWordW]] = ApbDataW'(irq_enable_q);
+    global_words[AddrCoefIndex[WordLsb+:GlobalWordW]] = ApbDataW'(coef_index_q);
+    global_words[AddrCoefDataLo[WordLsb+:GlobalWordW]] = coef_hold_q[ApbDataW-1:0];
+    global_words[AddrCoefDataHi[WordLsb+:GlobalWordW]] =
+        ApbDataW'(coef_hold_q[CoefWordW-1:ApbDataW]);
+    global_words[AddrServoAcq[WordLsb+:GlobalWordW]] =
+        shift_pair({1'b0, loop_q.acq_kp_shift}, {1'b0, loop_q.acq_ki_shift});
+    global_words[AddrServoTrk[WordLsb+:GlobalWordW]] =
+        shift_pair({1'b0, loop_q.trk_kp_shift}, {1'b0, loop_q.trk_ki_shift});
+    global_words[AddrLockThreshold[WordLsb+:GlobalWordW]] = loop_q.lock_threshold;
+    global_words[AddrUnlockThreshold[WordLsb+:GlobalWordW]] = loop_q.unlock_threshold;
+    global_words[AddrLockCount[WordLsb+:GlobalWordW]] = ApbDataW'(loop_q.lock_count);
+    global_words[AddrHoldoverTicks[WordLsb+:GlobalWordW]] = ApbDataW'(loop_q.holdover_ticks);
+    global_words[AddrFreqLimit[WordLsb+:GlobalWordW]] = loop_q.freq_limit;
+    global_words[AddrCodecLatency[WordLsb+:GlobalWordW]] = codec_latency_q;
+    global_words[AddrRateShifts[WordLsb+:GlobalWordW]] =
+        shift_pair({1'b0, loop_q.rate_kp_shift}, {1'b0, loop_q.rate_ki_shift});
+    global_words[AddrFillShifts[WordLsb+:GlobalWordW]] =
+        shift_pair(loop_q.fill_kp_shift, loop_q.fill_ki_shift);
+    global_words[AddrFillLimit[WordLsb+:GlobalWordW]] = loop_q.fill_limit;
+  end
+
+  assign global_page = apb_req_i.paddr[ApbAddrW-1:WordLsb+GlobalWordW] == '0;
+  assign stream_page = apb_req_i.paddr[ApbAddrW-1:8] == StreamPage;
+
+  always_comb begin
+    read_data = '0;
+    if (global_page) begin
+      read_data = global_words[apb_req_i.paddr[WordLsb+:GlobalWordW]];
+    end else if (stream_page) begin
+      read_data = stream_words[read_stream][apb_req_i.paddr[WordLsb+:StreamWordW]];
+    end
+  end
+
+  // transfer tracking
+  logic held_q;
+  reg_e target_q;
+  logic [StreamW-1:0] stream_q;
+  logic [StreamWordW-1:0] word_q;
+  logic write_q;
+  logic error_q;
+  logic [ApbDataW-1:0] rdata_q;
+  logic coef_q;
+  coef_state_e coef_state_q;
+  logic [CoefWordW-1:0] coef_wdata_q;
+  logic capture;
+  logic coef_access;
+  logic coef_start;
+  logic pready;
+  logic done;
+  logic write;
+  logic coef_accept;
+  logic coef_return;
+  logic [CoefHighW-1:0] coef_high;
+
+  assign capture = apb_req_i.psel && !held_q;
+  assign coef_access = (apb_req_i.paddr == AddrCoefDataHi && apb_req_i.pwrite) ||
+      (apb_req_i.paddr == AddrCoefDataLo && !apb_req_i.pwrite);
+  assign pready = apb_req_i.psel && apb_req_i.penable && held_q &&
+      (!coef_q || coef_state_q == CoefDone);
+  assign done = pready;
+  assign write = done && write_q && !error_q;
+  assign coef_start = (coef_state_q == CoefIdle) && held_q && coef_q;
+  assign coef_accept = (coef_state_q == CoefRequest) && coef_req_ready_i;
+  assign coef_return = coef_rsp_valid_i && (coef_state_q == CoefResponse ||
+                                            (coef_accept && !write_q));
+  assign coef_high = apb_req_i.pstrb[0] ? apb_req_i.pwdata[CoefHighW-1:0] :
+      coef_hold_q[CoefWordW-1:ApbDataW];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q   <= 1'b0;
+      target_q <= RegNone;
+      stream_q <= '0;
+      word_q   <= '0;
+      write_q  <= 1'b0;
+      error_q  <= 1'b0;
+      coef_q   <= 1'b0;
+      rdata_q  <= '0;
+    end else begin
+      if (capture) begin
+        held_q   <= 1'b1;
+        target_q <= read_target;
+        stream_q <= read_stream;
+        word_q   <= apb_req_i.paddr[WordLsb+:StreamWordW];
+        write_q  <= apb_req_i.pwrite;
+        error_q  <= read_error;
+        coef_q   <= coef_access;
+        rdata_q  <= read_data;
+      end else if (done || !apb_req_i.psel) begin
+        held_q <= 1'b0;
+      end
+      if (coef_return) begin
+        rdata_q <= coef_rsp_rdata_i[ApbDataW-1:0];
+      end
+    end
+  end
+
+  // coefficient table access, started in the cycle after the setup phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_state_q <= CoefIdle;
+      coef_wdata_q <= '0;
+    end else begin
+      unique case (coef_state_q)
+        CoefIdle: begin
+          if (coef_start) begin
+            coef_state_q <= CoefRequest;
+            coef_wdata_q <= {coef_high, coef_hold_q[ApbDataW-1:0]};
+          end
+        end
+        CoefRequest: begin
+          if (coef_accept) begin
+            if (write_q || coef_return) begin
+              coef_state_q <= CoefDone;
+            end else begin
+              coef_state_q <= CoefResponse;
+            end
+          end
+        end
+        CoefResponse: begin
+          if (coef_return) begin
+            coef_state_q <= CoefDone;
+          end
+        end
+        CoefDone: begin
+          if (done || !apb_req_i.psel) begin
+            coef_state_q <= CoefIdle;
+          end
+        end
+        default: begin
+          coef_state_q <= CoefIdle;
+        end
+      endcase
+    end
+  end
+
+  assign coef_req_valid_o = coef_state_q == CoefRequest;
+  assign coef_req_o.write = write_q;
+  assign coef_req_o.addr  = coef_index_q;
+  assign coef_req_o.wdata = coef_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_index_q <= '0;
+    end else if (write && target_q == RegCoefIndex) begin
+      coef_index_q <=
+          CoefAddrW'(merge_lanes(ApbDataW'(coef_index_q), apb_req_i.pwdata, apb_req_i.pstrb));
+    end else if (done && !error_q && target_q == RegCoefDataHi) begin
+      coef_index_q <= coef_index_q + 1'b1;
+    end
+  end
+
+  // holding register, the high byte is taken when a high write starts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_hold_q <= '0;
+    end else begin
+      if (coef_start && write_q) begin
+        coef_hold_q[CoefWordW-1:ApbDataW] <= coef_high;
+      end else if (coef_return) begin
+        coef_hold_q[CoefWordW-1:ApbDataW] <= coef_rsp_rdata_i[CoefWordW-1:ApbDataW];
+      end
+      if (coef_return) begin
+        coef_hold_q[ApbDataW-1:0] <= coef_rsp_rdata_i[ApbDataW-1:0];
+      end else if (write && target_q == RegCoefDataLo) begin
+        coef_hold_q[ApbDataW-1:0] <=
+            merge_lanes(coef_hold_q[ApbDataW-1:0], apb_req_i.pwdata, apb_req_i.pstrb);
+      end
+    end
+  end
+
+  // global control
+  logic enable_next;
+  logic [StreamW-1:0] ref_next;
+  logic enable_rise;
+
+  assign enable_next = apb_req_i.pstrb[0] ? apb_req_i.pwdata[0] : enable_q;
+  assign ref_next = apb_req_i.pstrb[0] ? apb_req_i.pwdata[CtrlRefLsb+:StreamW] : ref_shadow_q;
+  assign enable_rise = write && target_q == RegCtrl && !enable_q && enable_next;
+  assign sweep = enable_rise;
+
+  always_comb begin
+    commit = '0;
+    if (enable_rise) begin
+      commit = '1;
+    end else if (write && target_q == RegCommit && enable_q && apb_req_i.pstrb[0]) begin
+      commit = apb_req_i.pwdata[NumStreams-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      ref_shadow_q <= '0;
+      ref_active_q <= '0;
+      irq_enable_q <= '0;
+      time_step_q <= 1'b0;
+      codec_latency_q <= '0;
+    end else begin
+      if (write && target_q == RegCtrl) begin
+        enable_q <= enable_next;
+        ref_shadow_q <= ref_next;
+      end
+      if (enable_rise) begin
+        ref_active_q <= ref_next;
+      end else if (write && target_q == RegCommit && enable_q && apb_req_i.pstrb[0] &&
+                   apb_req_i.pwdata[CommitRefBit]) begin
+        ref_active_q <= ref_shadow_q;
+      end
+      if (write && target_q == RegIrqEnable) begin
+        irq_enable_q <=
+            GlobalIrqW'(merge_lanes(ApbDataW'(irq_enable_q), apb_req_i.pwdata, apb_req_i.pstrb));
+      end
+      if (step_i) begin
+        time_step_q <= 1'b1;
+      end else if (write && target_q == RegIrqStatus && apb_req_i.pstrb[0] &&
+                   apb_req_i.pwdata[IrqTimeStep]) begin
+        time_step_q <= 1'b0;
+      end
+      if (write && target_q == RegCodecLatency) begin
+        codec_latency_q <= merge_lanes(codec_latency_q, apb_req_i.pwdata, apb_req_i.pstrb);
+      end
+    end
+  end
+
+  // loop control
+  logic [ApbDataW-1:0] loop_next;
+
+  always_comb begin
+    loop_next = '0;
+    unique case (target_q)
+      RegServoAcq: loop_next = shift_pair({1'b0, loop_q.acq_kp_shift}, {1'b0, loop_q.acq_ki_shift});
+      RegServoTrk: loop_next = shift_pair({1'b0, loop_q.trk_kp_shift}, {1'b0, loop_q.trk_ki_shift});
+      RegLockThreshold: loop_next = loop_q.lock_threshold;
+      RegUnlockThreshold: loop_next = loop_q.unlock_threshold;
+      RegLockCount: loop_next = ApbDataW'(loop_q.lock_count);
+      RegHoldoverTicks: loop_next = ApbDataW'(loop_q.holdover_ticks);
+      RegFreqLimit: loop_next = loop_q.freq_limit;
+      RegRateShifts: begin
+        loop_next = shift_pair({1'b0, loop_q.rate_kp_shift}, {1'b0, loop_q.rate_ki_shift});
+      end
+      RegFillShifts: loop_next = shift_pair(loop_q.fill_kp_shift, loop_q.fill_ki_shift);
+      RegFillLimit: loop_next = loop_q.fill_limit;
+      default: loop_next = '0;
+    endcase
+    loop_next = merge_lanes(loop_next, apb_req_i.pwdata, apb_req_i.pstrb);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_q <= LoopDefault;
+    end else if (write) begin
+      unique case (target_q)
+        RegServoAcq: begin
+          loop_q.acq_kp_shift <= loop_next[ShiftW-1:0];
+          loop_q.acq_ki_shift <= loop_next[ShiftKiLsb+:ShiftW];
+        end
+        RegServoTrk: begin
+          loop_q.trk_kp_shift <= loop_next[ShiftW-1:0];
+          loop_q.trk_ki_shift <= loop_next[ShiftKiLsb+:ShiftW];
+        end
+        RegLockThreshold: loop_q.lock_threshold <= loop_next;
+        RegUnlockThreshold: loop_q.unlock_threshold <= loop_next;
+        RegLockCount: loop_q.lock_count <= loop_next[7:0];
+        RegHoldoverTicks: loop_q.holdover_ticks <= loop_next[15:0];
+        RegFreqLimit: loop_q.freq_limit <= loop_next;
+        RegRateShifts: begin
+          loop_q.rate_kp_shift <= loop_next[ShiftW-1:0];
+          loop_q.rate_ki_shift <= loop_next[ShiftKiLsb+:ShiftW];
+        end
+        RegFillShifts: begin
+          loop_q.fill_kp_shift <= loop_next[ShiftW:0];
+          loop_q.fill_ki_shift <= loop_next[ShiftKiLsb+:ShiftW+1];
+        end
+        RegFillLimit: loop_q.fill_limit <= loop_next;
+        default: ;
+      endcase
+    end
+  end
+
+  // stream pages
+  for (genvar s = 0; s < NumStreams; s++) begin : g_stream
+    bmcr_regs_stream #(
+        .WordW(StreamWordW)
+    ) u_stream (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .write_i      (write && target_q == RegStream && stream_q == StreamW'(s)),
+        .word_i       (word_q),
+        .wdata_i      (apb_req_i.pwdata),
+        .strobe_i     (apb_req_i.pstrb),
+        .ingress_evt_i(ingress_evt_i[s]),
+        .sched_evt_i  (sched_evt_i[s]),
+        .refuse_i     (refuse[s]),
+        .status_i     (status_i[s]),
+        .shadow_o     (shadow[s]),
+        .irq_o        (stream_irq[s]),
+        .words_o      (stream_words[s])
+    );
+  end
+
+  logic unused_pprot;
+
+  assign unused_pprot = ^apb_req_i.pprot;
+
+  // interrupt
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= (stream_irq != '0) || ((global_irq & irq_enable_q) != '0);
+    end
+  end
+
+  // outputs
+  assign apb_rsp_o.prdata = (write_q || error_q) ? '0 : rdata_q;
+  assign apb_rsp_o.pready = pready;
+  assign apb_rsp_o.pslverr = pready && error_q;
+  assign irq_o = irq_q;
+
+  assign global_ctl_o.enable = global_enable;
+  assign global_ctl_o.ref_select = ref_active_q;
+  assign global_ctl_o.codec_latency_ns = codec_latency_q;
+  assign stream_ctl_o = active;
+  assign loop_ctl_o = loop_q;
+  assign restart_o = restart;
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  // apb protocol
+  a_access_after_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_req_i.psel && apb_req_i.penable && !$past(apb_req_i.penable) |->
+      $past(apb_req_i.psel));
+
+  a_access_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_req_i.psel && apb_req_i.penable && $past(apb_req_i.psel) |->
+      $stable(apb_req_i.paddr) && $stable(apb_req_i.pwrite) && $stable(apb_req_i.pwdata) &&
+      $stable(apb_req_i.pstrb));
+
+  a_access_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_req_i.psel && apb_req_i.penable && !apb_rsp_o.pready |=>
+      apb_req_i.psel && apb_req_i.penable);
+
+  a_setup_after_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apb_rsp_o.pready |=> !apb_req_i.penable);
+
+  a_ready_in_access :
+  assert property (@(posedge clk_i)
+      apb_rsp_o.pready |-> apb_req_i.psel && apb_req_i.penable);
+
+  a_ready_low_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !apb_rsp_o.pready);
+
+  // commit
+  a_one_restart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(restart_o));
+
+  a_enable_after_checks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      global_ctl_o.enable |-> !sweep_busy);
+
+  // coefficient handshake
+  a_coef_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      coef_req_valid_o && !coef_req_ready_i |=> coef_req_valid_o && $stable(coef_req_o));
+
+  a_coef_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      coef_state_q == CoefRequest || coef_state_q == CoefResponse |->
+      held_q && !apb_rsp_o.pready);
+
+  a_coef_response_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      coef_rsp_valid_i |-> coef_state_q == CoefResponse || (coef_accept && !write_q));
+  // verilog_format: on
+`endif
+
+endmodule

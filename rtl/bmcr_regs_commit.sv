@@ -1,0 +1,212 @@
+module bmcr_regs_commit
+  import bmcr_pkg::*;
+#(
+    parameter bmcr_cfg_t Cfg = BmcrDefaultCfg
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  bmcr_stream_ctl_t                  shadow_i    [NumStreams],
+    input  logic             [NumStreams-1:0] commit_i,
+    input  logic                              sweep_i,
+    output bmcr_stream_ctl_t                  active_o    [NumStreams],
+    output logic             [NumStreams-1:0] restart_o,
+    output logic             [NumStreams-1:0] refuse_o,
+    output logic                              busy_o,
+    output logic                              sweep_busy_o
+);
+
+  localparam int unsigned SpanW = BufAddrW + ChanW;
+  localparam int unsigned NeedW = SlotW + 2;
+  localparam logic [SpanW-1:0] BufWords = SpanW'(Cfg.buf_words);
+  localparam logic [NeedW-1:0] TapMargin = NeedW'(64);
+  localparam logic [ChanW-1:0] MaxChannels48k = ChanW'(16);
+  localparam logic [ChanW-1:0] MaxChannels96k = ChanW'(8);
+  localparam logic [ChanW-1:0] MaxChannels192k = ChanW'(4);
+
+  typedef enum logic [1:0] {
+    SeqIdle,
+    SeqSum,
+    SeqDecide
+  } seq_state_e;
+
+  seq_state_e state_q;
+  logic [NumStreams-1:0] pending_q;
+  logic [NumStreams-1:0] fresh_q;
+  bmcr_stream_ctl_t snapshot_q[NumStreams];
+  bmcr_stream_ctl_t work_q;
+  logic [StreamW-1:0] current_q;
+  logic [SpanW-1:0] span_end_q;
+  logic [ChanW-1:0] count_q;
+  bmcr_stream_ctl_t active_q[NumStreams];
+  logic [SpanW-1:0] active_end_q[NumStreams];
+  logic [NumStreams-1:0] restart_q;
+  logic [NumStreams-1:0] refuse_q;
+
+  function automatic logic channels_ok(logic [ChanW-1:0] channels, bmcr_rate_e rate);
+    logic [ChanW-1:0] limit;
+    case (rate)
+      Rate48k:  limit = MaxChannels48k;
+      Rate96k:  limit = MaxChannels96k;
+      Rate192k: limit = MaxChannels192k;
+      default:  limit = '0;
+    endcase
+    return (channels != '0) && (channels <= limit);
+  endfunction
+
+  // next stream to check
+  logic pick_valid;
+  logic [StreamW-1:0] pick;
+  logic [NumStreams-1:0] taken;
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick = '0;
+    for (int s = NumStreams - 1; s >= 0; s--) begin
+      if (pending_q[s]) begin
+        pick_valid = 1'b1;
+        pick = StreamW'(s);
+      end
+    end
+  end
+
+  assign taken = (state_q == SeqIdle && pick_valid) ? NumStreams'(1) << pick : '0;
+
+  // partition tests
+  logic [NeedW-1:0] depth_needed;
+  logic fit_ok;
+  logic depth_ok;
+  logic [NumStreams-1:0] overlap;
+  logic accept;
+
+  assign depth_needed = NeedW'(work_q.fill_target) + TapMargin + NeedW'(work_q.packet_frames);
+  assign fit_ok = span_end_q <= BufWords;
+  assign depth_ok = NeedW'(work_q.depth) >= depth_needed;
+
+  always_comb begin
+    for (int s = 0; s < NumStreams; s++) begin
+      overlap[s] = (StreamW'(s) != current_q) && active_q[s].enable && !fresh_q[s] &&
+          (SpanW'(active_q[s].base) < span_end_q) && (SpanW'(work_q.base) < active_end_q[s]);
+    end
+  end
+
+  assign accept = !work_q.enable || (channels_ok(
+      work_q.channels, work_q.rate
+  ) && fit_ok && depth_ok && (overlap == '0));
+
+  // sequencer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= SeqIdle;
+      work_q <= '0;
+      current_q <= '0;
+      span_end_q <= '0;
+      count_q <= '0;
+    end else begin
+      unique case (state_q)
+        SeqIdle: begin
+          if (pick_valid) begin
+            work_q <= snapshot_q[pick];
+            current_q <= pick;
+            span_end_q <= SpanW'(snapshot_q[pick].base);
+            if (snapshot_q[pick].enable && channels_ok(
+                    snapshot_q[pick].channels, snapshot_q[pick].rate
+                )) begin
+              count_q <= snapshot_q[pick].channels;
+              state_q <= SeqSum;
+            end else begin
+              count_q <= '0;
+              state_q <= SeqDecide;
+            end
+          end
+        end
+        SeqSum: begin
+          span_end_q <= span_end_q + SpanW'(work_q.depth);
+          count_q <= count_q - 1'b1;
+          if (count_q == ChanW'(1)) begin
+            state_q <= SeqDecide;
+          end
+        end
+        SeqDecide: begin
+          state_q <= SeqIdle;
+        end
+        default: begin
+          state_q <= SeqIdle;
+        end
+      endcase
+    end
+  end
+
+  // queued commits and their snapshots
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      fresh_q   <= '0;
+      for (int s = 0; s < NumStreams; s++) begin
+        snapshot_q[s] <= '0;
+      end
+    end else begin
+      pending_q <= (pending_q & ~taken) | commit_i;
+      for (int s = 0; s < NumStreams; s++) begin
+        if (commit_i[s]) begin
+          snapshot_q[s] <= shadow_i[s];
+        end
+      end
+      if (sweep_i) begin
+        fresh_q <= '1;
+      end else if (state_q == SeqDecide) begin
+        fresh_q[current_q] <= 1'b0;
+      end
+    end
+  end
+
+  // active configuration
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= '0;
+      refuse_q  <= '0;
+      for (int s = 0; s < NumStreams; s++) begin
+        active_q[s] <= '0;
+        active_end_q[s] <= '0;
+      end
+    end else begin
+      restart_q <= '0;
+      refuse_q  <= '0;
+      if (state_q == SeqDecide) begin
+        if (accept) begin
+          active_q[current_q] <= work_q;
+          active_end_q[current_q] <= span_end_q;
+          restart_q[current_q] <= 1'b1;
+        end else begin
+          refuse_q[current_q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign active_o = active_q;
+  assign restart_o = restart_q;
+  assign refuse_o = refuse_q;
+  assign busy_o = (state_q != SeqIdle) || (pending_q != '0) || (restart_q != '0) ||
+      (refuse_q != '0);
+  assign sweep_busy_o = fresh_q != '0;
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  a_one_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(restart_q | refuse_q));
+
+  a_check_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == SeqSum |-> count_q != '0 && count_q <= MaxChannels48k);
+
+  a_work_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q != SeqIdle |=> state_q == SeqIdle || ($stable(work_q) && $stable(current_q)));
+
+  a_accepted_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restart_q != '0 |-> !active_q[current_q].enable || active_end_q[current_q] <= BufWords);
+  // verilog_format: on
+`endif
+
+endmodule
