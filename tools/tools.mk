@@ -1,0 +1,27 @@
+# Commands of the team's simulator and synthesis tool. The Makefile includes this file.
+
+ELAB_TOP ?= bmcr_top
+
+.PHONY: test elab
+
+test:
+	tools/run_tests.sh $(BUILD) $(SEED) $(TEST)
+
+elab:
+	mkdir -p $(BUILD)/elab
+	gatesyn lint --top $(ELAB_TOP) --rules chip --no-latches -f rtl/bmcr.f > $(BUILD)/elab/lint.log 2>&1; \
+	  rc=$$?; cat $(BUILD)/elab/lint.log; exit $$rc
+
+# synthesis at the slow corner; the macro models serve the multiplier count only
+SYNTH_TOP ?= bmcr_top
+SYNTH_SOURCES ?= rtl/bmcr.f rtl/asap7/bmcr_asap7_ram.sv
+SYNTH_MACRO_MODELS ?= rtl/asap7/bmcr_fakeram_stubs.sv
+SYNTH_DEFINES ?= BMCR_ASAP7
+SYNTH_SDC ?= syn/bmcr.sdc
+SYNTH_THREADS ?= 2
+
+.PHONY: synth
+
+synth:
+	tools/synth.sh $(BUILD)/synth $(SYNTH_TOP) $(SYNTH_SDC) $(SYNTH_THREADS) "$(SYNTH_DEFINES)" \
+	  "$(SYNTH_MACRO_MODELS)" $(SYNTH_SOURCES)
