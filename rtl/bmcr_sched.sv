@@ -43,7 +43,9 @@ module bmcr_sched
     output logic                                 rate_meas_valid_o,
     output bmcr_meas_t                           rate_meas_o,
     output bmcr_stream_status_t                  status_o         [NumStreams],
-    output bmcr_sched_evt_t                      evt_o            [NumStreams]
+    output bmcr_sched_evt_t                      evt_o            [NumStreams],
+    input  logic                                 realign_i,
+    output logic                                 ref_change_o
 );
 
   localparam int unsigned FrameW = 2;
@@ -78,7 +80,9 @@ module bmcr_sched
   logic [FrameW-1:0] meas_shift[NumStreams];
   logic [DueW-1:0] meas_due[NumStreams];
   logic [PosFracW-1:0] meas_overshoot[NumStreams];
+  logic [NumStreams-1:0] meas_ref;
   logic [NumStreams-1:0] meas_ready;
+  logic [NumStreams-1:0] ref_take;
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_play
     bmcr_sched_play #(
@@ -93,6 +97,8 @@ module bmcr_sched
         .restart_i       (restart_i[s]),
         .pub_i           (pub_i[s]),
         .resync_i        (resync_i[s]),
+        .realign_i       (realign_i),
+        .ref_change_o    (ref_take[s]),
         .ratio_i         (ratio_i[s]),
         .edge_i          (edge_i),
         .live_i          (port_live_i[s]),
@@ -120,6 +126,7 @@ module bmcr_sched
         .meas_shift_o    (meas_shift[s]),
         .meas_due_o      (meas_due[s]),
         .meas_overshoot_o(meas_overshoot[s]),
+        .meas_ref_o      (meas_ref[s]),
         .meas_ready_i    (meas_ready[s]),
         .port_ctl_o      (port_ctl_o[s]),
         .play_o          (play_o[s]),
@@ -152,12 +159,22 @@ module bmcr_sched
       .meas_shift_i     (meas_shift),
       .meas_due_i       (meas_due),
       .meas_overshoot_i (meas_overshoot),
+      .meas_ref_i       (meas_ref),
       .meas_ready_o     (meas_ready),
       .ref_meas_valid_o (ref_meas_valid_o),
       .ref_meas_o       (ref_meas_o),
       .rate_meas_valid_o(rate_meas_valid_o),
       .rate_meas_o      (rate_meas_o)
   );
+
+  // a new reference has taken over
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_change_o <= 1'b0;
+    end else begin
+      ref_change_o <= |ref_take;
+    end
+  end
 
   // credit: free entries minus entries in flight and pushes the count may not show yet
   logic [FifoCountW-1:0] inflight_q[NumStreams];

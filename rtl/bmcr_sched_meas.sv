@@ -25,6 +25,7 @@ module bmcr_sched_meas
     input  logic        [    FrameW-1:0] meas_shift_i     [NumStreams],
     input  logic        [      DueW-1:0] meas_due_i       [NumStreams],
     input  logic        [  PosFracW-1:0] meas_overshoot_i [NumStreams],
+    input  logic        [NumStreams-1:0] meas_ref_i,
     output logic        [NumStreams-1:0] meas_ready_o,
     output logic                         ref_meas_valid_o,
     output bmcr_meas_t                   ref_meas_o,
@@ -39,6 +40,8 @@ module bmcr_sched_meas
   // edge of each port's latest report
   bmcr_time_t last_edge_q;
   bmcr_time_t report_edge_q[NumStreams];
+  logic [NumStreams-1:0] edge_seen_q;
+  logic [NumStreams-1:0] report_fresh_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -48,12 +51,24 @@ module bmcr_sched_meas
     end
   end
 
+  // a period that the port starts on its own bit count has no edge of its own, and the
+  // previous timestamp would be a period off, so such a report is marked stale
   for (genvar s = 0; s < NumStreams; s++) begin : g_report_edge
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         report_edge_q[s] <= '0;
-      end else if (report_valid_i[s]) begin
-        report_edge_q[s] <= last_edge_q;
+        edge_seen_q[s] <= 1'b0;
+        report_fresh_q[s] <= 1'b0;
+      end else begin
+        if (report_valid_i[s]) begin
+          report_edge_q[s]  <= last_edge_q;
+          report_fresh_q[s] <= edge_seen_q[s];
+        end
+        if (edge_i) begin
+          edge_seen_q[s] <= 1'b1;
+        end else if (report_valid_i[s]) begin
+          edge_seen_q[s] <= 1'b0;
+        end
       end
     end
   end
@@ -102,7 +117,7 @@ module bmcr_sched_meas
     a1_due_q <= align_due_i[align_sel];
     a1_edge_q <= report_edge_q[align_sel];
     a1_period_q <= period_i;
-    a1_period_valid_q <= period_valid_i;
+    a1_period_valid_q <= period_valid_i && report_fresh_q[align_sel];
   end
 
   // alignment stage two: frame offset and target low half
@@ -330,6 +345,7 @@ module bmcr_sched_meas
   logic [FrameW-1:0] m1_shift_q;
   logic [DueW-1:0] m1_due_q;
   logic [PosFracW-1:0] m1_overshoot_q;
+  logic m1_ref_q;
   bmcr_time_t m1_edge_q;
   logic [PeriodW-1:0] m1_period_q;
   logic m1_period_valid_q;
@@ -353,9 +369,10 @@ module bmcr_sched_meas
     m1_shift_q <= meas_shift_i[meas_sel];
     m1_due_q <= meas_due_i[meas_sel];
     m1_overshoot_q <= meas_overshoot_i[meas_sel];
+    m1_ref_q <= meas_ref_i[meas_sel];
     m1_edge_q <= report_edge_q[meas_sel];
     m1_period_q <= period_i;
-    m1_period_valid_q <= period_valid_i;
+    m1_period_valid_q <= period_valid_i && report_fresh_q[meas_sel];
   end
 
   // frame position times the frame period
@@ -367,6 +384,7 @@ module bmcr_sched_meas
       + (m1_frame_q[0] ? (PeriodW + 2)'(m1_frame_period) : '0);
 
   logic m2_valid_q;
+  logic m2_ref_q;
   bmcr_meas_t m2_meas_q;
   logic [PeriodW+1:0] m2_offset_q;
 
@@ -379,6 +397,7 @@ module bmcr_sched_meas
   end
 
   always_ff @(posedge clk_i) begin
+    m2_ref_q <= m1_ref_q;
     m2_meas_q.stream <= m1_stream_q;
     m2_meas_q.departure <= m1_edge_q;
     m2_meas_q.due <= {m1_due_q, FracW'(0)};
@@ -392,6 +411,7 @@ module bmcr_sched_meas
   assign m2_departure_low = {1'b0, m2_meas_q.departure[HalfW-1:0]} + {1'b0, m2_offset_q[HalfW-1:0]};
 
   logic m3_valid_q;
+  logic m3_ref_q;
   bmcr_meas_t m3_meas_q;
   logic [PeriodW+1-HalfW:0] m3_offset_high_q;
   logic m3_carry_q;
@@ -405,6 +425,7 @@ module bmcr_sched_meas
   end
 
   always_ff @(posedge clk_i) begin
+    m3_ref_q <= m2_ref_q;
     m3_meas_q <= m2_meas_q;
     m3_meas_q.departure[HalfW-1:0] <= m2_departure_low[HalfW-1:0];
     m3_offset_high_q <= m2_offset_q[PeriodW+1:HalfW];
@@ -425,8 +446,9 @@ module bmcr_sched_meas
       ref_meas_valid_o  <= 1'b0;
       rate_meas_valid_o <= 1'b0;
     end else begin
-      ref_meas_valid_o  <= m3_valid_q && (m3_meas_q.stream == ref_select_i);
-      rate_meas_valid_o <= m3_valid_q && (m3_meas_q.stream != ref_select_i);
+      // a record from before a change of reference goes nowhere
+      ref_meas_valid_o  <= m3_valid_q && m3_ref_q && (m3_meas_q.stream == ref_select_i);
+      rate_meas_valid_o <= m3_valid_q && !m3_ref_q && (m3_meas_q.stream != ref_select_i);
     end
   end
 

@@ -14,6 +14,8 @@ module bmcr_sched_play
     input  logic                               restart_i,
     input  bmcr_ingress_pub_t                  pub_i,
     input  logic                               resync_i,
+    input  logic                               realign_i,
+    output logic                               ref_change_o,
     input  logic                [  RatioW-1:0] ratio_i,
     input  logic                               edge_i,
     input  logic                               live_i,
@@ -41,6 +43,7 @@ module bmcr_sched_play
     output logic                [  FrameW-1:0] meas_shift_o,
     output logic                [    DueW-1:0] meas_due_o,
     output logic                [PosFracW-1:0] meas_overshoot_o,
+    output logic                               meas_ref_o,
     input  logic                               meas_ready_i,
     output bmcr_port_ctl_t                     port_ctl_o,
     output bmcr_play_pub_t                     play_o,
@@ -66,7 +69,7 @@ module bmcr_sched_play
     IdleEnable,
     IdleResync,
     IdleRestart,
-    IdleReference,
+    IdleRole,
     IdleAbort,
     IdleSkip,
     IdleFrame,
@@ -104,6 +107,8 @@ module bmcr_sched_play
   logic resync_pending_q;
   logic need_inactive_q;
   logic is_ref_q;
+  logic realign_q;
+  logic ramp_q;
   logic [SettleW-1:0] settle_q;
   logic align_sent_q;
   logic carry_q;
@@ -121,6 +126,7 @@ module bmcr_sched_play
   logic [FrameW-1:0] record_shift_q;
   logic [DueW-1:0] record_due_q;
   logic [PosFracW-1:0] record_overshoot_q;
+  logic record_ref_q;
   logic meas_pending_q;
 
   // frame preparation
@@ -172,6 +178,10 @@ module bmcr_sched_play
   logic head_ready;
   logic rate_change;
   logic ref_change;
+  logic role_pending;
+  logic ramp_busy;
+  logic role_due;
+  logic look_ahead_q;
   logic start_ready;
   logic report_keep;
   logic [SkipW-1:0] skip_add_report;
@@ -190,6 +200,9 @@ module bmcr_sched_play
   assign head_ready   = head_valid_i && (settle_q == '0);
   assign rate_change  = (port_rate_q != ctl_i.rate) || (port_channels_q != ctl_i.channels);
   assign ref_change   = is_ref_q != is_ref_i;
+  assign role_pending = ref_change || realign_q;
+  assign ramp_busy    = (state_q == StPlaying) && (shift_q != ShiftMute);
+  assign role_due     = !group_active_q && (role_pending ? !(ramp_q && ramp_busy) : ramp_q);
   assign start_ready  = pub_i.active && !need_inactive_q;
   assign report_keep  = group_active_q && (group_tag_q == report_i.tag) && !report_i.missed;
   assign issue_last   = (channel_q + 1'b1) >= group_channels_q;
@@ -234,6 +247,7 @@ module bmcr_sched_play
     head_offset_q <= head_i.index - pub_i.commit_index[TsIndexW-1:0];
     head_index_q  <= head_commit_q + IndexW'(signed'(head_offset_q));
     fill_diff_q   <= pub_i.commit_index - pos_q[PosW-1:PosFracW];
+    look_ahead_q  <= $signed(fill_diff_q) >= $signed(IndexW'(ctl_i.packet_frames) + Ahead);
   end
 
   // alignment verdicts
@@ -242,11 +256,11 @@ module bmcr_sched_play
   // head check of a playing frame
   assign record_pop = (frame_q == FrPrep) && (stage_q == 3'd2) && snap_head_q && snap_playing_q
       && !head_diff_q[TsIndexW-1];
-  assign record_write = record_pop && (head_diff_q == '0)
+  assign record_write = record_pop && (head_diff_q == '0) && !role_pending && !ramp_q
       && !(record_valid_q && (record_tag_q == group_tag_q));
 
   // mute step
-  assign target_mute = !snap_playing_q || in_gap_q;
+  assign target_mute = !snap_playing_q || in_gap_q || ramp_q;
 
   always_comb begin
     shift_next = shift_q;
@@ -272,8 +286,8 @@ module bmcr_sched_play
       idle_action = IdleResync;
     end else if (restart_pending_q && !group_active_q) begin
       idle_action = IdleRestart;
-    end else if (ref_change) begin
-      idle_action = IdleReference;
+    end else if (role_due) begin
+      idle_action = IdleRole;
     end else if (group_active_q && abort_q) begin
       idle_action = IdleAbort;
     end else if (skip_q != '0) begin
@@ -322,6 +336,9 @@ module bmcr_sched_play
       resync_pending_q <= 1'b0;
       need_inactive_q <= 1'b0;
       is_ref_q <= 1'b0;
+      realign_q <= 1'b0;
+      ramp_q <= 1'b0;
+      ref_change_o <= 1'b0;
       settle_q <= '0;
       align_sent_q <= 1'b0;
       carry_q <= 1'b0;
@@ -332,6 +349,7 @@ module bmcr_sched_play
       pop_o <= 1'b0;
     end else begin
       pop_o <= 1'b0;
+      ref_change_o <= 1'b0;
       if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;
       end
@@ -343,6 +361,9 @@ module bmcr_sched_play
       end
       if (resync_i) begin
         resync_pending_q <= 1'b1;
+      end
+      if (realign_i && is_ref_q && is_ref_i && (state_q == StPlaying)) begin
+        realign_q <= 1'b1;
       end
 
       // reports
@@ -371,6 +392,9 @@ module bmcr_sched_play
             IdleEnable: begin
               state_q <= StWaiting;
               shift_q <= ShiftMute;
+              is_ref_q <= is_ref_i;
+              realign_q <= 1'b0;
+              ramp_q <= 1'b0;
             end
             IdleResync: begin
               resync_pending_q <= 1'b0;
@@ -384,19 +408,47 @@ module bmcr_sched_play
                 state_q <= StWaiting;
               end
             end
-            IdleReference: begin
-              is_ref_q <= is_ref_i;
-              if (is_ref_i && ((state_q == StPlaying) || (state_q == StMuted))) begin
-                state_q <= StAligning;
-              end else if (!is_ref_i && (state_q == StAligning)) begin
-                state_q <= StWaiting;
-              end else if (!is_ref_i && (state_q == StPlaying) && ($signed(
-                      fill_diff_q
-                  ) < $signed(
-                      IndexW'(ctl_i.packet_frames) + Ahead
-                  ))) begin
-                // too little look-ahead to convert in place, so restart from the fill target
-                state_q <= StWaiting;
+            IdleRole: begin
+              if (ref_change && is_ref_i) begin
+                // the new reference fades out before it switches to bypass
+                if (ramp_busy) begin
+                  ramp_q <= 1'b1;
+                end else begin
+                  is_ref_q <= 1'b1;
+                  realign_q <= 1'b0;
+                  ramp_q <= 1'b0;
+                  ref_change_o <= state_q != StDisabled;
+                  if ((state_q == StPlaying) || (state_q == StMuted)) begin
+                    state_q <= StAligning;
+                  end
+                end
+              end else if (ref_change) begin
+                // the old reference goes on in place only with enough samples ahead
+                if ((state_q == StPlaying) && !ramp_q && look_ahead_q) begin
+                  is_ref_q  <= 1'b0;
+                  realign_q <= 1'b0;
+                end else if (ramp_busy) begin
+                  ramp_q <= 1'b1;
+                end else begin
+                  is_ref_q <= 1'b0;
+                  realign_q <= 1'b0;
+                  ramp_q <= 1'b0;
+                  if ((state_q == StPlaying) || (state_q == StAligning) || (state_q == StMuted)) begin
+                    state_q <= StWaiting;
+                  end
+                end
+              end else if (realign_q) begin
+                if (ramp_busy) begin
+                  ramp_q <= 1'b1;
+                end else begin
+                  realign_q <= 1'b0;
+                  ramp_q <= 1'b0;
+                  if ((state_q == StPlaying) || (state_q == StMuted)) begin
+                    state_q <= StAligning;
+                  end
+                end
+              end else begin
+                ramp_q <= 1'b0;
               end
             end
             IdleAbort: begin
@@ -654,11 +706,13 @@ module bmcr_sched_play
       record_shift_q <= '0;
       record_due_q <= '0;
       record_overshoot_q <= '0;
+      record_ref_q <= 1'b0;
       meas_pending_q <= 1'b0;
       meas_frame_o <= '0;
       meas_shift_o <= '0;
       meas_due_o <= '0;
       meas_overshoot_o <= '0;
+      meas_ref_o <= 1'b0;
     end else begin
       if (meas_ready_i) begin
         meas_pending_q <= 1'b0;
@@ -671,6 +725,7 @@ module bmcr_sched_play
           meas_shift_o <= record_shift_q;
           meas_due_o <= record_due_q;
           meas_overshoot_o <= record_overshoot_q;
+          meas_ref_o <= record_ref_q;
         end
       end
       if (align_start_now || record_write) begin
@@ -680,6 +735,7 @@ module bmcr_sched_play
         record_shift_q <= group_shift_q;
         record_due_q <= align_start_now ? head_i.due_ns : snap_entry_q.due_ns;
         record_overshoot_q <= (align_start_now || !snap_resampled_q) ? '0 : snap_frac_q;
+        record_ref_q <= is_ref_q;
       end
     end
   end
@@ -710,7 +766,8 @@ module bmcr_sched_play
       end
       evt_o.underrun <= (frame_q == FrPrep) && (stage_q == 3'd4) && snap_playing_q && underrun_q;
       evt_o.group_missed <= report_valid_i && report_i.missed && (state_q == StPlaying);
-      evt_o.port_underrun <= report_valid_i && report_i.underrun && (state_q == StPlaying);
+      evt_o.port_underrun <= report_valid_i && (report_i.underrun || report_i.missed)
+          && (state_q == StPlaying);
     end
   end
 
@@ -727,6 +784,37 @@ module bmcr_sched_play
   ) >= 0 && $signed(
       play_o.horizon - $past(play_o.horizon)
   ) >= 0);
+
+  // the ingress keeps every sample from the tail on, so the tail must follow the read window
+  a_tail_is_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (frame_q == FrIssue) && (state_q == StPlaying) && snap_playing_q
+      |-> play_o.tail == snap_index_q - Window);
+
+  a_tail_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((frame_q == FrIssue) || (frame_q == FrDrain) || (frame_q == FrAdvance))
+      |-> play_o.tail == pos_q[PosW-1:PosFracW] - Window);
+
+  logic role_last_q;
+  logic role_free_q;
+  logic audible_q;
+
+  always_ff @(posedge clk_i) begin
+    role_last_q <= is_ref_q;
+    role_free_q <= !group_active_q || (state_q == StDisabled);
+    audible_q   <= (state_q == StPlaying) && (shift_q != ShiftMute);
+  end
+
+  // a stream changes role only between groups, and leaves for aligning only once silent
+  a_role_at_boundary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (is_ref_q != role_last_q) |-> role_free_q);
+
+  a_bypass_silent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (is_ref_q && !role_last_q) |-> !audible_q);
+
+  a_align_silent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StAligning) |-> !audible_q);
 
   a_read_inside :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
