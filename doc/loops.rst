@@ -1,0 +1,216 @@
+Beatrice-MCR loops
+==================
+
+Beatrice-MCR closes two kinds of loop. The media clock servo (``bmcr_servo``) steers the synthesizer from the phase errors of the reference stream, and the rate estimator (``bmcr_rate_est``) steers the read position of every resampled stream from its own timestamps and its fill level. Both are type-II proportional-integral loops whose gains are right shifts, and both follow the arithmetic of the Beatrice-MCR unit specification, sections Media clock servo and Rate estimator. This document gives their implementation, the linear analysis behind the default gains and the lock-time budget.
+
+Servo implementation
+--------------------
+
+A reference measurement passes a five-stage pipeline before it is committed. The stages form ``departure - due - (CODEC_LATENCY << 16)`` from the ports with a carry-save step and two 32-bit halves, saturate it to 32 bits, take its magnitude and compare it with half a frame period, and the last stage holds it until it can be committed. At the commit the measurement updates ``phase_error_o``, and it either becomes the fresh measurement or, while the servo is unlocked and the magnitude exceeds half a frame, is discarded with a pulse on ``realign_o``.
+
+Steps and reference changes are delayed by the same five cycles, and ticks by six, so that every event is applied in the order in which it reached the ports. Events of one cycle are applied in the order measurement, step, reference change, tick. A tick runs a seven-cycle sequence that reads the loop state in its first cycle and writes it in its last. A measurement or a reference change that falls inside this sequence is applied after it, and a newer measurement replaces a waiting one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event at the ports in cycle t
+     - effect
+   * - ``ref_meas_valid_i``
+     - committed in cycle t + 5, ``realign_o`` and ``phase_error_o`` change in cycle t + 6
+   * - ``step_i``
+     - taken by the first tick whose pulse comes in cycle t or later
+   * - ``ref_change_i``
+     - ``locked_o`` falls in cycle t + 6, or after a tick sequence in progress
+   * - ``tick_i``
+     - ``freq_valid_o`` pulses in cycle t + 13 with the new word on ``freq_o``
+
+Ticks must be at least eight cycles apart. The time base issues one every 48,000 cycles.
+
+Rate estimator implementation
+-----------------------------
+
+A measurement of stream s passes a two-stage pipeline that forms ``departure - due - (CODEC_LATENCY << 16)``, the fill error ``F`` and the product operands, and then waits in the slot of its stream. The fill level, the frame period and the rate are taken in the cycle in which the measurement arrives. A measurement of a stream that is not resampled when it reaches its slot is dropped without a product job.
+
+One sequencer serves the full slots round robin. It issues the product job, waits for its result, and then runs eleven cycles of 32-bit and 34-bit steps that finish with one write of the stream's state. The loop shifts, thresholds and limits are read while the sequence runs. With a product job accepted at once and the resampler's product latency of two cycles, the new state of a stream shows on its outputs 17 cycles after the measurement arrived. The slot is read in place and stays full until its measurement has been written, so a stream's next measurement must not arrive before then. A stream that stops being resampled while its measurement is in the sequencer abandons it, and the product job still runs to its response.
+
+A step sets the first flag of a stream at once, except for a stream whose measurement is still in the pipeline or its slot. That stream's flag is set when the measurement has been written, so that the step takes effect after every measurement that arrived before it. While a stream is not resampled its state is held at the values the specification lists and its slot is emptied.
+
+Rules where the specification leaves a choice
+---------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - rule
+   * - limits
+     - ``FREQ_LIMIT`` and ``FILL_LIMIT`` of 2^31 or more act as 2^31 - 1
+   * - saturation flags
+     - set when the output clamp changes the value, so a sum equal to the limit sets no flag
+   * - anti-windup
+     - D is zeroed when it is positive after an upper saturation or negative after a lower one
+   * - lock counts
+     - saturate at 255, and lock or unlock happens when the count after the current error reaches ``LOCK_COUNT`` and that error is good or bad
+   * - count clearing
+     - the good and bad counts are cleared only by a step and while the enable is low, so a lock dropped by holdover or a reference change returns at the next good error
+   * - enable low
+     - the servo ignores measurements, steps, reference changes and ticks. I, Y, the saturation flags, the counts and holdover are held at zero, a fresh measurement is dropped and the servo is unlocked. ``phase_error_o`` and ``freq_o`` keep their last values.
+   * - holdover
+     - entered once when the count of ticks without a measurement reaches ``HOLDOVER_TICKS``, and the count saturates at 65,535
+   * - half a frame
+     - ``period_i`` and the rate of ``stream_ctl_i[ref_select]`` are taken two cycles after the measurement arrives
+   * - first measurement
+     - ``T = -theta`` is saturated to 32 bits, and R, the ratio offset, the saturation flags, the counts, the lock and ``phase_error_o`` are left unchanged
+   * - differences
+     - ``U - theta`` and ``F`` are formed exactly, in 65 and 33 bits, before they are saturated or shifted
+   * - stream reset
+     - a stream that is not resampled also drops its lock, keeps ``phase_error_o`` and pulses ``lock_change_o`` when it was locked
+
+Loop model
+----------
+
+Let E be the phase error in the unit of the specification (2^-16 ns) and Y the correction in 2^-32. A correction Y held for one update period T (in ns) moves the phase error by ``-Y * T * 2^-16``, so the plant gain per update is ``g = T / 65,536``, which is 1.907 at 125 us and 15.26 at 1 ms. With ``Kp = 2^-KP_SHIFT`` and ``Ki = 2^-KI_SHIFT``, and the integrator updated before the output, the closed loop obeys
+
+.. code-block:: text
+
+   E[n+1] = E[n] - g * (I[n] + Kp * E[n]),   I[n] = I[n-1] + Ki * E[n]
+   z^2 - (2 - g*Kp - g*Ki) * z + (1 - g*Kp) = 0
+
+For small gains this is the continuous loop with ``wn = sqrt(g*Ki) / T`` and ``zeta = g*Kp / (2 * sqrt(g*Ki))``. Settling below is the time for the slower pole (radius r) to decay to 2 %, ``T * ln(50) / -ln(r)``. A measurement taken late in an update period reaches the plant up to one period later. The column "r delayed" gives the pole radius with that extra period and shows that each loop keeps its damping. The rate loop has the same plant with the ratio offset in place of Y.
+
+Default gains
+-------------
+
+The defaults are for 125 us packets, one measurement per 125 us tick.
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop
+     - KP_SHIFT
+     - KI_SHIFT
+     - g*Kp
+     - g*Ki
+     - wn (rad/s)
+     - zeta
+     - r
+     - r delayed
+     - settling
+   * - servo acquisition
+     - 2
+     - 5
+     - 0.477
+     - 0.0596
+     - 1,953
+     - 0.98
+     - 0.843
+     - 0.856
+     - 2.9 ms
+   * - servo tracking
+     - 4
+     - 9
+     - 0.119
+     - 0.00373
+     - 488
+     - 0.98
+     - 0.946
+     - 0.952
+     - 8.8 ms
+   * - timestamp loop
+     - 6
+     - 13
+     - 0.0298
+     - 0.000233
+     - 122
+     - 0.98
+     - 0.985
+     - 0.985
+     - 32 ms
+
+Tracking runs four times slower than acquisition at the same damping, so the gear change at lock leaves the transient shape alone. A frequency step of 100 ppm after lock (for example a change of local time rate) peaks at 79 ns of phase error with the tracking gains, inside the 100 ns target, and 10 ppm peaks at 8 ns. Measurement noise of +/-1.3 ns (the word-clock timestamp) moves the tracking output by about 1.2 ppm peak per update, which is 0.15 ns of phase per update.
+
+With 1 ms packets g is eight times larger, and the same per-update dynamics need every shift raised by three. The loops then run eight times slower in time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - loop, 1 ms packets
+     - KP_SHIFT
+     - KI_SHIFT
+     - wn (rad/s)
+     - zeta
+     - settling
+   * - servo acquisition
+     - 5
+     - 8
+     - 244
+     - 0.98
+     - 23 ms
+   * - servo tracking
+     - 7
+     - 12
+     - 61
+     - 0.98
+     - 70 ms
+   * - timestamp loop
+     - 9
+     - 16
+     - 15.3
+     - 0.98
+     - 259 ms
+
+The 125 us acquisition gains are unstable at 1 ms (g*Kp = 3.8), so the gains must be written before the enable when 1 ms packets are used.
+
+Fill loop
+---------
+
+A change of theta moves the time at which the timestamp loop plays each index, so after that loop has settled the fill level moves by ``delta_theta / frame_ns`` in its own unit (2^-16 samples). The fill loop therefore sees a static plant of gain ``G = 1 / frame_ns`` and is of type I through its integrator T. Its proportional path adds a loop gain of ``2^-FILL_KP_SHIFT * G``, which is 5e-5 at the default of 0, so it only passes a small fraction of the fill noise (one sample moves theta by 1 ns). The integrator gives a first-order loop with a time constant of ``T / (2^-FILL_KI_SHIFT * G)`` updates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rate
+     - frame
+     - time constant, 125 us
+     - bandwidth
+     - timestamp loop wn / fill bandwidth
+   * - 48 kHz
+     - 20.8 us
+     - 0.65 s
+     - 1.5 rad/s
+     - 79
+   * - 96 kHz
+     - 10.4 us
+     - 0.33 s
+     - 3.1 rad/s
+     - 40
+   * - 192 kHz
+     - 5.2 us
+     - 0.16 s
+     - 6.1 rad/s
+     - 20
+
+The default ``FILL_KI_SHIFT`` of -2 keeps the fill loop at least 20 times slower than the timestamp loop at every rate. Its time constant is eight times longer with 1 ms packets and the ratio of bandwidths stays the same, so the fill shifts need no change there. Because a resampled stream starts at equilibrium and the timestamp loop is of type II, a talker drifting by 100 ppm leaves the fill level in place once the timestamp loop has settled. The transient phase error of that drift peaks at 0.3 us, or 0.015 samples at 48 kHz. The trim is limited to ``FILL_LIMIT`` (10 us by default, half a sample at 48 kHz).
+
+Acquisition and lock time
+-------------------------
+
+The reference starts within half a frame period of its due time, so the initial phase error is at most 10.4 us at 48 kHz. While ``E >>> 2`` exceeds the 1,000 ppm limit, that is above 262 ns, the servo output is saturated and the anti-windup holds the integrator. The phase then slews at 1,000 ppm less the synthesizer's own offset. Once in the linear range the integrator has to take up the 100 ppm offset, and the loop settles with the acquisition time constants above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step, 48 kHz, synthesizer 100 ppm against the correction
+     - time
+   * - saturated slew from 10.4 us to 262 ns at 900 ppm
+     - 11.3 ms
+   * - linear settling to inside the 50 ns lock threshold
+     - 2.1 ms
+   * - ``LOCK_COUNT`` good errors, 16 ticks
+     - 2.0 ms
+   * - worst lock time after the first measurement
+     - 15.4 ms
+
+The worst case was found with a fixed-point model of the servo and a phase plant, over 41 starting errors across the half frame, both signs of the 100 ppm offset and seven measurement phases within the tick period, with +/-1.3 ns of measurement noise. The median was 9.1 ms. At 96 kHz and 192 kHz the half frame is shorter and the worst lock times are 9.5 ms and 6.6 ms. This leaves 4.6 ms of the 20 ms target for the reference to start playing after the enable. No error exceeded 6.8 ns after lock.
+
+With 1 ms packets the lock count alone takes 16 ms and the worst lock time with the 1 ms gains is 51 ms, so the 20 ms target applies to 125 us packets only.
