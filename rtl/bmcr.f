@@ -19,4 +19,6 @@ rtl/bmcr_regs_counter.sv
 rtl/bmcr_regs_stream.sv
 rtl/bmcr_regs_commit.sv
 rtl/bmcr_regs.sv
+rtl/bmcr_servo.sv
+rtl/bmcr_rate_est.sv
 rtl/bmcr_top.sv

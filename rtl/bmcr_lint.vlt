@@ -1,12 +1,7 @@
 `verilator_config
 
-// the servo and the rate estimator are not built, so their inputs have no reader yet
-lint_off -rule UNUSEDSIGNAL -file "*/bmcr_top.sv" -match "*'tick'*"
-lint_off -rule UNUSEDSIGNAL -file "*/bmcr_top.sv" -match "*_meas*"
-lint_off -rule UNUSEDSIGNAL -file "*/bmcr_top.sv" -match "*'prod_*"
-lint_off -rule UNUSEDSIGNAL -file "*/bmcr_top.sv" -match "*'loop_ctl'*"
-
-// the fraction of local time is read only by the servo
+// the ingress compares whole ns only, and the loops take their times from the
+// measurement records, so the fraction of local time has no reader
 lint_off -rule UNUSEDSIGNAL -file "*/bmcr_top.sv" -match "*'now'[15:0]*"
 
 // disable iff of the concurrent assertions reads the asynchronous reset

@@ -11,7 +11,7 @@ module bmcr_regs
     output apb_rsp_t                             apb_rsp_o,
     output logic                                 irq_o,
     output bmcr_global_ctl_t                     global_ctl_o,
-    output bmcr_stream_ctl_t                     stream_ctl_o    [NumStreams],
+    output bmcr_stream_ctl_t                     stream_ctl_o       [NumStreams],
     output bmcr_loop_ctl_t                       loop_ctl_o,
     output logic                [NumStreams-1:0] restart_o,
     output logic                                 coef_req_valid_o,
@@ -19,10 +19,18 @@ module bmcr_regs
     input  logic                                 coef_req_ready_i,
     input  logic                                 coef_rsp_valid_i,
     input  logic                [ CoefWordW-1:0] coef_rsp_rdata_i,
-    input  bmcr_ingress_evt_t                    ingress_evt_i   [NumStreams],
-    input  bmcr_sched_evt_t                      sched_evt_i     [NumStreams],
-    input  bmcr_stream_status_t                  status_i        [NumStreams],
-    input  logic                                 step_i
+    input  bmcr_ingress_evt_t                    ingress_evt_i      [NumStreams],
+    input  bmcr_sched_evt_t                      sched_evt_i        [NumStreams],
+    input  bmcr_stream_status_t                  status_i           [NumStreams],
+    input  logic                                 step_i,
+    input  logic                                 servo_locked_i,
+    input  logic                                 servo_holdover_i,
+    input  logic                                 servo_lock_change_i,
+    input  logic signed         [     FreqW-1:0] servo_freq_i,
+    input  logic signed         [    ErrorW-1:0] servo_phase_error_i,
+    input  logic                [NumStreams-1:0] rate_locked_i,
+    input  logic                [NumStreams-1:0] rate_lock_change_i,
+    input  logic signed         [    ErrorW-1:0] rate_phase_error_i [NumStreams]
 );
 
   localparam int unsigned StrobeW = ApbDataW / 8;
@@ -67,6 +75,8 @@ module bmcr_regs
   // field positions
   localparam int unsigned CtrlRefLsb = 4;
   localparam int unsigned CommitRefBit = 4;
+  localparam int unsigned StatusLockBit = 1;
+  localparam int unsigned StatusHoldoverBit = 2;
   localparam int unsigned StatusBusyBit = 3;
   localparam int unsigned StatusRefLsb = 4;
   localparam int unsigned IrqStreamLsb = 4;
@@ -78,19 +88,19 @@ module bmcr_regs
 
   // loop defaults
   localparam bmcr_loop_ctl_t LoopDefault = '{
-      acq_kp_shift: ShiftW'(7),
-      acq_ki_shift: ShiftW'(15),
-      trk_kp_shift: ShiftW'(10),
-      trk_ki_shift: ShiftW'(21),
+      acq_kp_shift: ShiftW'(2),
+      acq_ki_shift: ShiftW'(5),
+      trk_kp_shift: ShiftW'(4),
+      trk_ki_shift: ShiftW'(9),
       lock_threshold: ErrorW'(32'd3_276_800),
       unlock_threshold: ErrorW'(32'd32_768_000),
       lock_count: 8'd16,
       holdover_ticks: 16'd80,
       freq_limit: FreqW'(32'd4_294_967),
-      rate_kp_shift: ShiftW'(8),
-      rate_ki_shift: ShiftW'(17),
-      fill_kp_shift: -6'sd4,
-      fill_ki_shift: 6'sd8,
+      rate_kp_shift: ShiftW'(6),
+      rate_ki_shift: ShiftW'(13),
+      fill_kp_shift: 6'sd0,
+      fill_ki_shift: -6'sd2,
       fill_limit: ErrorW'(32'd655_360_000)
   };
 
@@ -194,6 +204,7 @@ module bmcr_regs
   logic [StreamW-1:0] ref_active_q;
   logic [GlobalIrqW-1:0] irq_enable_q;
   logic time_step_q;
+  logic lock_change_q;
   logic [CoefAddrW-1:0] coef_index_q;
   logic [CoefWordW-1:0] coef_hold_q;
   bmcr_loop_ctl_t loop_q;
@@ -232,7 +243,7 @@ module bmcr_regs
   logic [ApbDataW-1:0] stream_words[NumStreams][StreamWords];
 
   assign global_enable = enable_q && !sweep_busy;
-  assign global_irq[IrqServoLockChange] = 1'b0;
+  assign global_irq[IrqServoLockChange] = lock_change_q;
   assign global_irq[IrqTimeStep] = time_step_q;
 
   // read mux, evaluated in the setup phase
@@ -258,6 +269,8 @@ module bmcr_regs
     global_words[AddrCtrl[WordLsb+:GlobalWordW]] = ApbDataW'(enable_q) |
         (ApbDataW'(ref_shadow_q) << CtrlRefLsb);
     global_words[AddrStatus[WordLsb+:GlobalWordW]] = ApbDataW'(global_enable) |
+        (ApbDataW'(servo_locked_i) << StatusLockBit) |
+        (ApbDataW'(servo_holdover_i) << StatusHoldoverBit) |
         (ApbDataW'(commit_busy) << StatusBusyBit) | (ApbDataW'(ref_active_q) << StatusRefLsb);
     global_words[AddrIrqStatus[WordLsb+:GlobalWordW]] = ApbDataW'(global_irq) |
         (ApbDataW'(stream_irq) << IrqStreamLsb);
@@ -281,6 +294,8 @@ module bmcr_regs
     global_words[AddrFillShifts[WordLsb+:GlobalWordW]] =
         shift_pair(loop_q.fill_kp_shift, loop_q.fill_ki_shift);
     global_words[AddrFillLimit[WordLsb+:GlobalWordW]] = loop_q.fill_limit;
+    global_words[AddrServoFreq[WordLsb+:GlobalWordW]] = servo_freq_i;
+    global_words[AddrServoPhaseError[WordLsb+:GlobalWordW]] = servo_phase_error_i;
   end
 
   assign global_page = apb_req_i.paddr[ApbAddrW-1:WordLsb+GlobalWordW] == '0;
@@ -459,6 +474,7 @@ module bmcr_regs
       ref_active_q <= '0;
       irq_enable_q <= '0;
       time_step_q <= 1'b0;
+      lock_change_q <= 1'b0;
       codec_latency_q <= '0;
     end else begin
       if (write && target_q == RegCtrl) begin
@@ -480,6 +496,12 @@ module bmcr_regs
       end else if (write && target_q == RegIrqStatus && apb_req_i.pstrb[0] &&
                    apb_req_i.pwdata[IrqTimeStep]) begin
         time_step_q <= 1'b0;
+      end
+      if (servo_lock_change_i) begin
+        lock_change_q <= 1'b1;
+      end else if (write && target_q == RegIrqStatus && apb_req_i.pstrb[0] &&
+                   apb_req_i.pwdata[IrqServoLockChange]) begin
+        lock_change_q <= 1'b0;
       end
       if (write && target_q == RegCodecLatency) begin
         codec_latency_q <= merge_lanes(codec_latency_q, apb_req_i.pwdata, apb_req_i.pstrb);
@@ -557,6 +579,9 @@ module bmcr_regs
         .sched_evt_i  (sched_evt_i[s]),
         .refuse_i     (refuse[s]),
         .status_i     (status_i[s]),
+        .locked_i     (rate_locked_i[s]),
+        .lock_change_i(rate_lock_change_i[s]),
+        .phase_error_i(rate_phase_error_i[s]),
         .shadow_o     (shadow[s]),
         .irq_o        (stream_irq[s]),
         .words_o      (stream_words[s])

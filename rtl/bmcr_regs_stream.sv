@@ -14,6 +14,9 @@ module bmcr_regs_stream
     input  bmcr_sched_evt_t                      sched_evt_i,
     input  logic                                 refuse_i,
     input  bmcr_stream_status_t                  status_i,
+    input  logic                                 locked_i,
+    input  logic                                 lock_change_i,
+    input  logic signed         [    ErrorW-1:0] phase_error_i,
     output bmcr_stream_ctl_t                     shadow_o,
     output logic                                 irq_o,
     output logic                [  ApbDataW-1:0] words_o      [Words]
@@ -24,6 +27,7 @@ module bmcr_regs_stream
   localparam int unsigned CountW = 32;
   localparam int unsigned CfgChannelsLsb = 8;
   localparam int unsigned CfgRateLsb = 16;
+  localparam int unsigned StateLockBit = 4;
 
   // word offsets within the stream page
   localparam logic [WordW-1:0] WordCfg = 4'h0;
@@ -36,6 +40,7 @@ module bmcr_regs_stream
   localparam logic [WordW-1:0] WordState = 4'h8;
   localparam logic [WordW-1:0] WordFill = 4'h9;
   localparam logic [WordW-1:0] WordRatio = 4'hA;
+  localparam logic [WordW-1:0] WordPhaseError = 4'hB;
   localparam logic [WordW-1:0] WordLateCount = 4'hC;
   localparam logic [WordW-1:0] WordMissingCount = 4'hD;
   localparam logic [WordW-1:0] WordDiscontCount = 4'hE;
@@ -71,9 +76,10 @@ module bmcr_regs_stream
     words_o[WordPacketFrames] = ApbDataW'(shadow_q.packet_frames);
     words_o[WordLatency] = shadow_q.latency_ns;
     words_o[WordEventEnable] = ApbDataW'(event_enable_q);
-    words_o[WordState] = ApbDataW'(status_i.state);
+    words_o[WordState] = ApbDataW'(status_i.state) | (ApbDataW'(locked_i) << StateLockBit);
     words_o[WordFill] = status_i.fill;
     words_o[WordRatio] = ApbDataW'(status_i.ratio - RatioOne);
+    words_o[WordPhaseError] = phase_error_i;
     words_o[WordLateCount] = late_count;
     words_o[WordMissingCount] = missing_count;
     words_o[WordDiscontCount] = discont_count;
@@ -128,7 +134,7 @@ module bmcr_regs_stream
     event_set[EvUnderrun] = sched_evt_i.underrun;
     event_set[EvPortUnderrun] = sched_evt_i.port_underrun;
     event_set[EvGroupMissed] = sched_evt_i.group_missed;
-    event_set[EvLockChange] = 1'b0;
+    event_set[EvLockChange] = lock_change_i;
     event_set[EvCommitError] = refuse_i;
   end
 

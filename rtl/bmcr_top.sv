@@ -7,21 +7,21 @@ module bmcr_top
     parameter type axis_req_t = bmcr_axis_req_t,
     parameter type axis_rsp_t = bmcr_axis_rsp_t
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           bclk_i,
-    input  logic                           bclk_rst_ni,
-    input  logic                           wclk_i,
-    input  apb_req_t                       apb_req_i,
-    output apb_rsp_t                       apb_rsp_o,
-    output logic                           irq_o,
-    input  axis_req_t                      axis_req_i,
-    output axis_rsp_t                      axis_rsp_o,
-    input  logic      [  LocalTimeW-1:0]   time_i,
-    output logic signed [FreqW-1:0]        synth_freq_o,
-    output logic                           synth_freq_valid_o,
-    output logic      [  NumStreams-1:0]   tdm_fsync_o,
-    output logic      [  NumStreams-1:0]   tdm_sdata_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         bclk_i,
+    input  logic                         bclk_rst_ni,
+    input  logic                         wclk_i,
+    input  apb_req_t                     apb_req_i,
+    output apb_rsp_t                     apb_rsp_o,
+    output logic                         irq_o,
+    input  axis_req_t                    axis_req_i,
+    output axis_rsp_t                    axis_rsp_o,
+    input  logic        [LocalTimeW-1:0] time_i,
+    output logic signed [     FreqW-1:0] synth_freq_o,
+    output logic                         synth_freq_valid_o,
+    output logic        [NumStreams-1:0] tdm_fsync_o,
+    output logic        [NumStreams-1:0] tdm_sdata_o
 );
 
   // resets
@@ -65,6 +65,15 @@ module bmcr_top
       .tick_o        (tick)
   );
 
+  // loop status
+  logic servo_locked;
+  logic servo_holdover;
+  logic servo_lock_change;
+  logic signed [ErrorW-1:0] servo_phase_error;
+  logic [NumStreams-1:0] rate_locked;
+  logic [NumStreams-1:0] rate_lock_change;
+  logic signed [ErrorW-1:0] rate_phase_error[NumStreams];
+
   // registers
   bmcr_global_ctl_t global_ctl;
   bmcr_stream_ctl_t stream_ctl[NumStreams];
@@ -84,24 +93,32 @@ module bmcr_top
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
   ) u_regs (
-      .clk_i           (clk_i),
-      .rst_ni          (core_rst_n),
-      .apb_req_i       (apb_req_i),
-      .apb_rsp_o       (apb_rsp_o),
-      .irq_o           (irq_o),
-      .global_ctl_o    (global_ctl),
-      .stream_ctl_o    (stream_ctl),
-      .loop_ctl_o      (loop_ctl),
-      .restart_o       (restart),
-      .coef_req_valid_o(coef_req_valid),
-      .coef_req_o      (coef_req),
-      .coef_req_ready_i(coef_req_ready),
-      .coef_rsp_valid_i(coef_rsp_valid),
-      .coef_rsp_rdata_i(coef_rsp_rdata),
-      .ingress_evt_i   (ingress_evt),
-      .sched_evt_i     (sched_evt),
-      .status_i        (stream_status),
-      .step_i          (step)
+      .clk_i              (clk_i),
+      .rst_ni             (core_rst_n),
+      .apb_req_i          (apb_req_i),
+      .apb_rsp_o          (apb_rsp_o),
+      .irq_o              (irq_o),
+      .global_ctl_o       (global_ctl),
+      .stream_ctl_o       (stream_ctl),
+      .loop_ctl_o         (loop_ctl),
+      .restart_o          (restart),
+      .coef_req_valid_o   (coef_req_valid),
+      .coef_req_o         (coef_req),
+      .coef_req_ready_i   (coef_req_ready),
+      .coef_rsp_valid_i   (coef_rsp_valid),
+      .coef_rsp_rdata_i   (coef_rsp_rdata),
+      .ingress_evt_i      (ingress_evt),
+      .sched_evt_i        (sched_evt),
+      .status_i           (stream_status),
+      .step_i             (step),
+      .servo_locked_i     (servo_locked),
+      .servo_holdover_i   (servo_holdover),
+      .servo_lock_change_i(servo_lock_change),
+      .servo_freq_i       (synth_freq_o),
+      .servo_phase_error_i(servo_phase_error),
+      .rate_locked_i      (rate_locked),
+      .rate_lock_change_i (rate_lock_change),
+      .rate_phase_error_i (rate_phase_error)
   );
 
   // ingress
@@ -164,10 +181,8 @@ module bmcr_top
   logic rate_meas_valid;
   bmcr_meas_t rate_meas;
 
-  // the rate estimator is not built, so every stream plays at exactly one
-  for (genvar s = 0; s < NumStreams; s++) begin : g_ratio
-    assign ratio[s] = RatioOne;
-  end
+  logic realign;
+  logic ref_change;
 
   bmcr_sched #(
       .Cfg(Cfg)
@@ -212,10 +227,14 @@ module bmcr_top
       .rate_meas_valid_o(rate_meas_valid),
       .rate_meas_o      (rate_meas),
       .status_o         (stream_status),
-      .evt_o            (sched_evt)
+      .evt_o            (sched_evt),
+      .realign_i        (realign),
+      .ref_change_o     (ref_change)
   );
 
   // resampler
+  logic prod_valid;
+  bmcr_prod_req_t prod;
   logic prod_ready;
   logic prod_rsp_valid;
   logic signed [ProdW-1:0] prod_rsp;
@@ -234,8 +253,8 @@ module bmcr_top
       .tap_rd_addr_o   (tap_rd_addr),
       .tap_rd_ready_i  (tap_rd_ready),
       .jb_rdata_i      (jb_rdata),
-      .prod_valid_i    (1'b0),
-      .prod_i          ('0),
+      .prod_valid_i    (prod_valid),
+      .prod_i          (prod),
       .prod_ready_o    (prod_ready),
       .prod_rsp_valid_o(prod_rsp_valid),
       .prod_rsp_o      (prod_rsp),
@@ -281,8 +300,53 @@ module bmcr_top
     );
   end
 
-  // the servo is not built, so no frequency word is issued
-  assign synth_freq_o = '0;
-  assign synth_freq_valid_o = 1'b0;
+  // media clock servo
+  bmcr_servo #(
+      .Cfg(Cfg)
+  ) u_servo (
+      .clk_i           (clk_i),
+      .rst_ni          (core_rst_n),
+      .global_ctl_i    (global_ctl),
+      .stream_ctl_i    (stream_ctl),
+      .loop_ctl_i      (loop_ctl),
+      .tick_i          (tick),
+      .step_i          (step),
+      .period_i        (period),
+      .ref_meas_valid_i(ref_meas_valid),
+      .ref_meas_i      (ref_meas),
+      .ref_change_i    (ref_change),
+      .freq_o          (synth_freq_o),
+      .freq_valid_o    (synth_freq_valid_o),
+      .realign_o       (realign),
+      .locked_o        (servo_locked),
+      .holdover_o      (servo_holdover),
+      .lock_change_o   (servo_lock_change),
+      .phase_error_o   (servo_phase_error)
+  );
+
+  // rate estimator
+  bmcr_rate_est #(
+      .Cfg(Cfg)
+  ) u_rate_est (
+      .clk_i            (clk_i),
+      .rst_ni           (core_rst_n),
+      .global_ctl_i     (global_ctl),
+      .stream_ctl_i     (stream_ctl),
+      .loop_ctl_i       (loop_ctl),
+      .step_i           (step),
+      .period_i         (period),
+      .rate_meas_valid_i(rate_meas_valid),
+      .rate_meas_i      (rate_meas),
+      .status_i         (stream_status),
+      .prod_valid_o     (prod_valid),
+      .prod_o           (prod),
+      .prod_ready_i     (prod_ready),
+      .prod_rsp_valid_i (prod_rsp_valid),
+      .prod_rsp_i       (prod_rsp),
+      .ratio_o          (ratio),
+      .locked_o         (rate_locked),
+      .lock_change_o    (rate_lock_change),
+      .phase_error_o    (rate_phase_error)
+  );
 
 endmodule
