@@ -177,7 +177,7 @@ Let r0 be the first rising edge of ``bclk_i`` at which ``wclk_i`` is captured hi
 
 If no ``wclk_i`` edge arrives, the bit count wraps after 512 bit clocks and frames continue on the old alignment. Every ``wclk_i`` edge realigns the count.
 
-A sample is said to leave at the start of the frame that carries it. For the servo and rate loops this is the core's timestamp of the word-clock edge plus the frame's position times the nominal frame period. The two bit clocks of fixed delay and the codec's own delay belong in ``CODEC_LATENCY``.
+A sample is said to leave at the start of the frame that carries it. For the servo and rate loops this is the core's timestamp of the word-clock edge plus the frame's position times the nominal frame period. The loops steer every sample to leave at its due time plus ``CODEC_LATENCY``. To make the sound come out of the codec at the due time, software sets ``CODEC_LATENCY`` to minus the sum of the two bit clocks of fixed delay and the codec's own delay.
 
 Groups and silence
 ~~~~~~~~~~~~~~~~~~
@@ -187,7 +187,7 @@ The frames of one word-clock period form a group. A port plays a group only if t
 Synthesizer frequency word
 --------------------------
 
-``synth_freq_o`` is the signed frequency offset that the synthesizer applies, in units of 2^-32 of its nominal frequency. ``synth_freq_valid_o`` is high for one core cycle each time a new word is issued. The media clock servo is not built yet, so ``synth_freq_o`` is zero and ``synth_freq_valid_o`` stays low.
+``synth_freq_o`` is the signed frequency offset that the synthesizer applies, in units of 2^-32 of its nominal frequency. ``synth_freq_valid_o`` is high for one core cycle each time a new word is issued. A word is issued at every servo tick, 125 us apart, while ``CTRL.ENABLE`` is high.
 
 Registers
 ---------
@@ -293,8 +293,6 @@ Global registers
      - RO
      - last reference phase error, 2^-16 ns
 
-The registers from 0x040 to 0x074 belong to the servo and the rate loops, which are not built yet. They store their values and the read-only ones read zero.
-
 Registers reset to zero except these:
 
 .. list-table::
@@ -303,9 +301,9 @@ Registers reset to zero except these:
    * - register
      - reset value
    * - ``SERVO_ACQ``
-     - ``KP_SHIFT`` 7, ``KI_SHIFT`` 15
+     - ``KP_SHIFT`` 2, ``KI_SHIFT`` 5
    * - ``SERVO_TRK``
-     - ``KP_SHIFT`` 10, ``KI_SHIFT`` 21
+     - ``KP_SHIFT`` 4, ``KI_SHIFT`` 9
    * - ``LOCK_THRESHOLD``
      - 3,276,800 (50 ns)
    * - ``UNLOCK_THRESHOLD``
@@ -317,9 +315,9 @@ Registers reset to zero except these:
    * - ``FREQ_LIMIT``
      - 4,294,967 (1,000 ppm)
    * - ``RATE_SHIFTS``
-     - ``KP_SHIFT`` 8, ``KI_SHIFT`` 17
+     - ``KP_SHIFT`` 6, ``KI_SHIFT`` 13
    * - ``FILL_SHIFTS``
-     - ``KP_SHIFT`` -4 (0x3C, a left shift), ``KI_SHIFT`` 8
+     - ``KP_SHIFT`` 0, ``KI_SHIFT`` -2 (0x3E, a left shift)
    * - ``FILL_LIMIT``
      - 655,360,000 (10 us)
 
@@ -396,7 +394,7 @@ Stream s has its registers at 0x100 + 0x40 s.
      - W1C
      - [0] ``LATE``, [1] ``MISSING``, [2] ``DISCONT``, [3] ``MALFORMED``, [4] ``OVERRUN``, [5] ``UNDERRUN``, [6] ``PORT_UNDERRUN``, [7] ``GROUP_MISSED``, [8] ``LOCK_CHANGE``, [9] ``COMMIT_ERROR``
 
-Reads of a shadow register return the shadow. The counters are 32 bits, stop at their maximum, and are cleared by a write of any value, which completes without ``pslverr``. ``FILL`` is the commit index minus the playout read position. ``RATIO`` reads zero until the rate loop is built. ``PHASE_ERROR`` and ``LOCK`` read zero until then.
+Reads of a shadow register return the shadow. The counters are 32 bits, stop at their maximum, and are cleared by a write of any value, which completes without ``pslverr``. ``FILL`` is the commit index minus the playout read position. ``RATIO``, ``PHASE_ERROR`` and ``LOCK`` read zero while the stream is not resampled.
 
 Commit
 ~~~~~~

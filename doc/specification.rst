@@ -45,12 +45,19 @@ Block structure
      - ``bmcr_regs``
      - core
      - APB4 slave, shadow and active configuration, commit checks, status, counters and interrupts
+   * - media clock servo
+     - ``bmcr_servo``
+     - core
+     - PI loop from reference phase errors to the frequency word, lock, holdover, realignment requests
+   * - rate estimator
+     - ``bmcr_rate_est``
+     - core
+     - per-stream timestamp and fill loops giving the resampling ratio
    * - wrappers
      - ``bmcr_sync``, ``bmcr_reset_sync``, ``bmcr_sp_ram``, ``bmcr_async_fifo``
      - any
      - two-flop synchronizer, reset synchronizer, single-port RAM, asynchronous FIFO
 
-The servo (``bmcr_servo``) and the rate estimator (``bmcr_rate_est``) are not built yet. Until they are, the scheduler's ratio inputs are tied to exactly one and the frequency word is not strobed.
 
 Conventions
 -----------
@@ -275,6 +282,14 @@ Ports
      - out
      - ``bmcr_stream_status_t [4]``, ``bmcr_sched_evt_t [4]``
      - status and event pulses
+   * - ``realign_i``
+     - in
+     - pulse
+     - from the servo: align the reference again
+   * - ``ref_change_o``
+     - out
+     - pulse
+     - a new reference has taken over
 
 Groups
 ~~~~~~
@@ -335,6 +350,13 @@ While the reference aligns, its timestamp queue head gives an index h (extended 
 * otherwise the frame plays zero and the playout waits.
 
 A queue that holds no head leaves the frame zero. Discarding stale heads means that a stream whose timestamps are all in the past waits for the first one that is still ahead.
+
+Realignment and change of reference
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``realign_i`` ramps the reference down over 24 frames and then puts it back into aligning, where the rules above apply to the queue heads that follow. A resynchronization of the reference by the ingress does the same without the ramp, since the ring no longer holds the old audio.
+
+A new ``ref_select`` takes effect at the next group boundary of the two streams concerned and pulses ``ref_change_o``. The old reference becomes a resampled stream. If at least 32 samples plus ``PACKET_FRAMES`` lie between its read index and its commit index, it goes on in place at ``x = i`` with a zero fraction and no break. Otherwise it ramps down over 24 frames, restarts at ``x = commit_index - fill_target`` and ramps up. The new reference ramps down over 24 frames if it was playing, switches to bypass and aligns.
 
 Measurement records
 ~~~~~~~~~~~~~~~~~~~
@@ -414,6 +436,108 @@ Issue
 ~~~~~
 
 The datapath issues one tap a cycle and starts the next job in the cycle after the last tap of the current one. A tap whose RAM read is not granted is issued again in the next cycle, and a bubble goes down the pipeline in its place. Taps outside ``[first_tap, end_tap)`` are not read. A product job takes multiplier two in a cycle in which no tap product enters it and returns its result a fixed number of cycles later. A coefficient access from the registers waits until the current job, and a job already handed over, have issued their last taps, and no new job is accepted while one waits. A job takes 64 issue cycles plus one for each tap read that loses the RAM port, so at most 128 at full ingress load. The next job may be accepted during the last tap of the current one.
+
+Media clock servo
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``global_ctl_i``, ``stream_ctl_i``, ``loop_ctl_i``
+     - in
+     - control structs
+     - enable, reference rate, codec latency, gains, thresholds, limits
+   * - ``tick_i``, ``step_i``, ``period_i``
+     - in
+     - from the time base
+     - 125 us tick, time step, measured word-clock period
+   * - ``ref_meas_valid_i``, ``ref_meas_i``
+     - in
+     - ``bmcr_meas_t``
+     - reference measurements from the scheduler
+   * - ``ref_change_i``
+     - in
+     - pulse
+     - the scheduler has switched to a new reference
+   * - ``freq_o``, ``freq_valid_o``
+     - out
+     - 32 bits signed, pulse
+     - frequency word to the top-level ports
+   * - ``realign_o``
+     - out
+     - pulse
+     - the reference must be aligned again
+   * - ``locked_o``, ``holdover_o``, ``lock_change_o``, ``phase_error_o``
+     - out
+     - levels, pulse, 32 bits signed
+     - status
+
+All values are two's complement. The servo keeps the integrator I and the output Y, both in units of 2^-32 and bounded by L = ``FREQ_LIMIT``, the saturation flags of the last update, a fresh measurement with its error E, counters of good and bad errors, the count of ticks without a measurement and the lock and holdover states.
+
+A measurement gives ``E = sat32(departure - due - (CODEC_LATENCY << 16))``, where the difference is taken modulo 2^64 and read as signed before it is saturated to 32 bits. E is in units of 2^-16 ns, so it saturates at about +/-32.8 us. A positive E means the sample left late. A newer measurement replaces one that no tick has used. While the servo is unlocked, a measurement whose magnitude exceeds half a frame period (``period_i`` shifted right by one plus log2 of the reference's frames per group) is discarded and pulses ``realign_o``.
+
+At each tick, in this order:
+
+#. A step since the previous tick discards the fresh measurement, clears the lock and the counters and leaves Y as it is.
+#. A fresh measurement updates the loop with the gains in force (acquisition while unlocked, tracking while locked): ``P = E >>> KP_SHIFT``, ``D = E >>> KI_SHIFT``. D is set to zero when it would push further in the direction in which the last output saturated. ``I = clamp(I + D, -L, L)``, and ``Y = clamp(I + P, -L, L)``, with the saturation flags set when the clamp acts. The magnitude of E then counts as good when it is at most ``LOCK_THRESHOLD`` and as bad when it exceeds ``UNLOCK_THRESHOLD``. A good error clears the bad count and a bad one the good count, and an error between the two clears both. ``LOCK_COUNT`` good errors in a row lock the servo and as many bad ones unlock it. At a change of lock the integrator takes ``I + P_old - P_new`` (clamped), where the two P are E shifted by the old and new ``KP_SHIFT``, so the next output continues without a step. The tick count without a measurement and holdover are cleared.
+#. A tick without a fresh measurement counts. When the count reaches ``HOLDOVER_TICKS`` the servo enters holdover, drops the lock and sets ``Y = clamp(I, -L, L)``.
+#. ``freq_o`` takes Y and ``freq_valid_o`` pulses.
+
+While the global enable is low the servo holds I, Y and the counts at zero, stays unlocked and issues no words. ``ref_change_i`` drops the lock and keeps I. ``lock_change_o`` pulses on every change of ``locked_o``, and ``phase_error_o`` is the last E.
+
+Rate estimator
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``global_ctl_i``, ``stream_ctl_i``, ``loop_ctl_i``
+     - in
+     - control structs
+     - codec latency, fill targets, gains, thresholds and limits
+   * - ``step_i``, ``period_i``
+     - in
+     - from the time base
+     - time step, measured word-clock period
+   * - ``rate_meas_valid_i``, ``rate_meas_i``
+     - in
+     - ``bmcr_meas_t``
+     - measurements of resampled streams from the scheduler
+   * - ``status_i``
+     - in
+     - ``bmcr_stream_status_t [4]``
+     - state and fill of each stream
+   * - ``prod_valid_o``, ``prod_o``, ``prod_ready_i``, ``prod_rsp_valid_i``, ``prod_rsp_i``
+     - out, out, in, in, in
+     - ``bmcr_prod_req_t``
+     - product jobs on the resampler's second multiplier
+   * - ``ratio_o``
+     - out
+     - ``logic [33:0] [4]``
+     - resampling ratio, exactly one while a stream is not resampled
+   * - ``locked_o``, ``lock_change_o``, ``phase_error_o``
+     - out
+     - per stream
+     - status
+
+One datapath serves the four streams in turn. Each stream has a ratio integrator R, an offset O of 64 bits, the trim theta and its fill integrator T, counters of good and bad errors, a lock state and a flag that marks its next measurement as the first. A stream that is not playing as a resampled stream, including the reference, holds ``ratio_o`` at one, R, O, theta and T at zero, the counts at zero and the first flag set. A step sets the first flag of every stream.
+
+A measurement of stream s is handled as follows:
+
+#. The overshoot is turned into time by one product job: ``a = {0, overshoot[31:9]}`` and ``b = frame_period >> 9``, where the frame period is ``period_i`` shifted right by log2 of the stream's frames per group, and ``ov = (a * b) >>> 14`` in 2^-16 ns.
+#. ``U = departure - ov - due - (CODEC_LATENCY << 16)`` modulo 2^64, read as signed.
+#. If the first flag is set, ``O = U``, theta and T are zero, R stays zero and the flag is cleared. The stream starts at equilibrium and its ratio stays one. O holds the difference between the natural fill and the fill target, which can be far larger than the trim range.
+#. Otherwise ``E = sat32(U - O - theta)``, the difference taken modulo 2^64. ``P = E >>> RATE_KP_SHIFT`` and ``D = E >>> RATE_KI_SHIFT`` update R and the ratio offset exactly as the servo updates I and Y, with the fixed limit of 4,294,967 (1,000 ppm), and ``ratio = 2^32 + offset``. The fill error is ``F = fill - (FILL_TARGET << 16)`` in samples with 16 fraction bits. With ``sh(v, k)`` an arithmetic right shift by k for k of zero or more, and a left shift by -k saturated to 32 bits otherwise, ``T = clamp(T + sh(F, FILL_KI_SHIFT), -M, M)`` and ``theta = clamp(-(T + sh(F, FILL_KP_SHIFT)), -M, M)`` with M = ``FILL_LIMIT``. Lock counting follows the servo with the same thresholds and count.
+
+So a sample that leaves late raises the ratio and the stream reads faster, and a ring that holds more than its target lowers theta, which does the same.
 
 Codec port and framer
 ---------------------
