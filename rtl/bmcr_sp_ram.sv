@@ -33,14 +33,16 @@ module bmcr_sp_ram #(
     end
 `else
     // the model takes a plain always block because its contents are also
-    // set at time zero
+    // set at time zero, and its read data is unknown after every cycle
+    // without a read, as the macros keep none
     always @(posedge clk_i) begin
-      if (req_i) begin
-        if (we_i) begin
-          mem_q[addr_i] <= wdata_i;
-        end else begin
-          rdata_o <= mem_q[addr_i];
-        end
+      if (req_i && we_i) begin
+        mem_q[addr_i] <= wdata_i;
+      end
+      if (req_i && !we_i) begin
+        rdata_o <= mem_q[addr_i];
+      end else begin
+        rdata_o <= 'x;
       end
     end
 

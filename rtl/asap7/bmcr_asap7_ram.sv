@@ -27,8 +27,6 @@ module bmcr_asap7_ram #(
   logic [RowW-1:0] row;
   logic [RowW-1:0] row_q;
   logic [MacroAddrW-1:0] macro_addr;
-  logic read_q;
-  logic [Width-1:0] held_q;
   logic [Width-1:0] macro_rdata[2**RowW];
 
   if (Rows > 1) begin : g_row
@@ -81,16 +79,14 @@ module bmcr_asap7_ram #(
     end
   end
 
-  // read data is held until the next read, as the behavioural model holds
-  // it, because the macros drive their output on every enabled cycle
+  // read data is valid in the cycle after the read only, every reader takes it
+  // there, so the macro output is not held
   always_ff @(posedge clk_i) begin
-    read_q <= req_i && !we_i;
     if (req_i && !we_i) begin
       row_q <= row;
     end
-    held_q <= rdata_o;
   end
 
-  assign rdata_o = read_q ? macro_rdata[row_q] : held_q;
+  assign rdata_o = macro_rdata[row_q];
 
 endmodule

@@ -1,8 +1,10 @@
 // declarations of the platform's memory macros for lint and elaboration, the
-// macros themselves come from their library and abstract views
+// macros themselves come from their library and abstract views, and the black
+// box mark keeps a netlist reader from taking their read data for undriven
 /* verilator lint_off DECLFILENAME */
 /* verilator lint_off UNDRIVEN */
 /* verilator lint_off UNUSEDSIGNAL */
+(* blackbox *)
 module fakeram7_2048x39 (
     input  logic        clk,
     input  logic        ce_in,
@@ -13,6 +15,7 @@ module fakeram7_2048x39 (
 );
 endmodule
 
+(* blackbox *)
 module fakeram7_128x64 (
     input  logic        clk,
     input  logic        ce_in,
