@@ -29,8 +29,7 @@ module bmcr_ingress
     output bmcr_ingress_evt_t                  evt_o          [NumStreams]
 );
 
-  localparam int unsigned BeatDepth = 16;
-  localparam int unsigned HeaderDepth = 2;
+  localparam int unsigned BeatDepth = 8;
   localparam int unsigned PresW = 32;
   localparam int unsigned LatencyW = 32;
   localparam int unsigned WideW = IndexW + 1;
@@ -86,12 +85,13 @@ module bmcr_ingress
   beat_t beat_in;
   beat_t beat_head;
   header_t header_in;
-  header_t header_head;
+  header_t header_q;
   logic beat_full;
   logic beat_valid;
   logic beat_pop;
-  logic header_full;
-  logic header_valid;
+  logic header_valid_q;
+  logic header_push;
+  logic header_take;
   logic header_pop;
   logic tready;
   logic beat_accept;
@@ -120,20 +120,14 @@ module bmcr_ingress
   pkt_state_e state_q;
   logic [StreamW-1:0] stream_q;
   logic [IndexW-1:0] first_index_q;
-  logic [PresW-1:0] pres_time_q;
-  logic [DueW-1:0] arrival_q;
   logic enable_q;
   logic stream_active_q;
   logic play_valid_q;
   logic [ChanW-1:0] last_channel_q;
-  logic [BufAddrW-1:0] base_q;
-  logic [SlotW-1:0] depth_q;
-  logic [LatencyW-1:0] latency_q;
+  ring_cfg_t packet_cfg;
   logic [IndexW-1:0] commit_q;
   logic [SlotW-1:0] slot_q;
   logic [BufAddrW-1:0] slot_addr_q;
-  logic [IndexW-1:0] tail_q;
-  logic [IndexW-1:0] horizon_q;
   logic [PresW-1:0] time_diff_q;
   logic [IndexW-1:0] index_diff_q;
   logic [IndexW-1:0] tail_diff_q;
@@ -173,7 +167,6 @@ module bmcr_ingress
   logic [SlotW-1:0] lead_q;
   logic frame_open;
   logic lead_full;
-  logic [IndexW-1:0] tail_now_q;
   logic [IndexW-1:0] limit_q;
   logic [IndexW-1:0] room_q;
   logic advanced_q;
@@ -193,13 +186,14 @@ module bmcr_ingress
   logic commit_step;
   logic [SlotW-1:0] wr_slot_next;
   logic wr_slot_wrap;
-  logic ts_push_q;
-  logic [StreamW-1:0] ts_stream_q;
-  bmcr_ts_entry_t ts_entry_q;
+  logic ts_push;
+  logic ts_push_ready;
+  bmcr_ts_entry_t ts_entry;
   bmcr_ingress_evt_t packet_evt;
 
   // input side
-  assign tready = rst_ni && !beat_full && !header_full;
+  // the next packet's first beat waits for the header register
+  assign tready = rst_ni && !beat_full && (in_packet_q || !header_valid_q);
   assign beat_accept = axis_req_i.tvalid && tready;
 
   always_comb begin
@@ -236,19 +230,24 @@ module bmcr_ingress
       .data_o (beat_head)
   );
 
-  bmcr_ingress_fifo #(
-      .EntryT(header_t),
-      .Depth (HeaderDepth)
-  ) u_header_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (beat_accept && !in_packet_q),
-      .data_i (header_in),
-      .full_o (header_full),
-      .pop_i  (header_pop),
-      .valid_o(header_valid),
-      .data_o (header_head)
-  );
+  // the header stays until the packet is decided, so the checks read it in place
+  assign header_push = beat_accept && !in_packet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_valid_q <= 1'b0;
+    end else if (header_push) begin
+      header_valid_q <= 1'b1;
+    end else if (header_pop) begin
+      header_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (header_push) begin
+      header_q <= header_in;
+    end
+  end
 
   // restarts wait for the packet boundary
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream_view
@@ -261,9 +260,14 @@ module bmcr_ingress
     assign tail[s] = play_valid[s] ? play_i[s].tail : first_valid_q[s];
   end
 
+  // the configuration of the packet's stream holds still until the packet ends,
+  // so it is read in place
+  assign packet_cfg = cfg_q[stream_q];
+
   // packet sequence
-  assign header_pop = (state_q == PktIdle) && header_valid;
+  assign header_take = (state_q == PktIdle) && header_valid_q;
   assign deciding = (state_q == PktDecide);
+  assign header_pop = deciding;
   assign anchor = deciding && ((outcome == OutStart) || (outcome == OutResync));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -272,7 +276,7 @@ module bmcr_ingress
     end else begin
       unique case (state_q)
         PktIdle: begin
-          if (header_valid) begin
+          if (header_valid_q) begin
             state_q <= PktLoad;
           end
         end
@@ -306,7 +310,7 @@ module bmcr_ingress
           end
         end
         PktClose: begin
-          if (!wr_valid_q) begin
+          if (!wr_valid_q && (!ts_push || ts_push_ready)) begin
             state_q <= PktIdle;
           end
         end
@@ -320,13 +324,9 @@ module bmcr_ingress
     if (!rst_ni) begin
       stream_q <= '0;
       first_index_q <= '0;
-      pres_time_q <= '0;
-      arrival_q <= '0;
-    end else if (header_pop) begin
-      stream_q <= header_head.stream;
-      first_index_q <= header_head.first_index;
-      pres_time_q <= header_head.pres_time;
-      arrival_q <= header_head.arrival_ns;
+    end else if (header_take) begin
+      stream_q <= header_q.stream;
+      first_index_q <= header_q.first_index;
     end
   end
 
@@ -346,17 +346,14 @@ module bmcr_ingress
 
   always_ff @(posedge clk_i) begin
     if (state_q == PktLoad) begin
-      last_channel_q <= cfg_q[stream_q].channels - 1'b1;
-      base_q <= cfg_q[stream_q].base;
-      depth_q <= cfg_q[stream_q].depth;
-      latency_q <= cfg_q[stream_q].latency_ns;
+      last_channel_q <= packet_cfg.channels - 1'b1;
       commit_q <= commit_index_q[stream_q];
       slot_q <= commit_slot_q[stream_q];
       span_q <= SlotW'(commit_index_q[stream_q] - first_valid_q[stream_q]);
-      slot_addr_q <= cfg_q[stream_q].base + commit_slot_q[stream_q];
-      tail_q <= tail[stream_q];
-      horizon_q <= play_i[stream_q].horizon;
-      time_diff_q <= pres_time_q - arrival_q[PresW-1:0];
+      slot_addr_q <= packet_cfg.base + commit_slot_q[stream_q];
+      tail_diff_q <= first_index_q - tail[stream_q];
+      horizon_diff_q <= first_index_q - play_i[stream_q].horizon;
+      time_diff_q <= header_q.pres_time - header_q.arrival_ns[PresW-1:0];
     end
   end
 
@@ -369,9 +366,7 @@ module bmcr_ingress
   always_ff @(posedge clk_i) begin
     if (state_q == PktDiffer) begin
       index_diff_q <= first_index_q - commit_q;
-      tail_diff_q <= first_index_q - tail_q;
-      horizon_diff_q <= first_index_q - horizon_q;
-      time_sum_q <= SumW'(time_offset) + signed'(SumW'(latency_q));
+      time_sum_q   <= SumW'(time_offset) + signed'(SumW'(packet_cfg.latency_ns));
     end
   end
 
@@ -382,14 +377,15 @@ module bmcr_ingress
 
   assign index_wide = WideW'(signed'(index_diff_q));
   assign tail_wide  = WideW'(signed'(tail_diff_q));
-  assign depth_wide = signed'(WideW'(depth_q));
+  assign depth_wide = signed'(WideW'(packet_cfg.depth));
 
   always_ff @(posedge clk_i) begin
     if (state_q == PktCompare) begin
-      {due_carry_q, due_low_q} <= {1'b0, arrival_q[PresW-1:0]} + {1'b0, time_sum_q[PresW-1:0]};
+      {due_carry_q, due_low_q} <= {1'b0, header_q.arrival_ns[PresW-1:0]} +
+          {1'b0, time_sum_q[PresW-1:0]};
     end
     if (deciding) begin
-      due_high_q <= arrival_q[DueW-1:PresW] +
+      due_high_q <= header_q.arrival_ns[DueW-1:PresW] +
           DueHighW'(signed'(time_sum_q[SumW-1:PresW])) + DueHighW'(due_carry_q);
     end
   end
@@ -449,20 +445,18 @@ module bmcr_ingress
     end
   end
 
-  // overrun room of the frame at wr_index, one cycle behind the index and three behind
+  // overrun room of the frame at wr_index, one cycle behind the index and two behind
   // the tail, so a packet waits one cycle after its decision for the new index and
   // three after a start or resynchronization for the new tail
   assign room_ok = !room_q[IndexW-1] && (room_q != '0) && !(advanced_q && (room_q == IndexW'(1)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tail_now_q <= '0;
       limit_q <= '0;
       room_q <= '0;
       advanced_q <= 1'b0;
     end else begin
-      tail_now_q <= tail[stream_q];
-      limit_q <= tail_now_q + IndexW'(depth_q);
+      limit_q <= tail[stream_q] + IndexW'(packet_cfg.depth);
       room_q <= limit_q - wr_index_q;
       advanced_q <= frame_advance;
     end
@@ -483,10 +477,10 @@ module bmcr_ingress
   assign write_load = fill_load || data_load;
   assign frame_advance = write_load && frame_last;
   assign frame_open = write_load && frame_start;
-  assign lead_full = (lead_q == depth_q);
+  assign lead_full = (lead_q == packet_cfg.depth);
   assign commit_step = grant && wr_frame_end_q;
   assign wr_slot_next = wr_slot_q + 1'b1;
-  assign wr_slot_wrap = (wr_slot_next == depth_q);
+  assign wr_slot_wrap = (wr_slot_next == packet_cfg.depth);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -521,8 +515,8 @@ module bmcr_ingress
     end else if (deciding) begin
       wr_index_q <= anchor ? first_index_q : commit_q;
       wr_slot_q <= anchor ? '0 : slot_q;
-      frame_addr_q <= anchor ? base_q : slot_addr_q;
-      chan_addr_q <= anchor ? base_q : slot_addr_q;
+      frame_addr_q <= anchor ? packet_cfg.base : slot_addr_q;
+      chan_addr_q <= anchor ? packet_cfg.base : slot_addr_q;
       channel_q <= '0;
       fill_left_q <= (outcome == OutGap) ? index_diff_q[SlotW-1:0] : '0;
       lead_q <= anchor ? '0 : span_q;
@@ -534,10 +528,10 @@ module bmcr_ingress
         if (frame_last) begin
           wr_index_q <= wr_index_q + 1'b1;
           wr_slot_q <= wr_slot_wrap ? '0 : wr_slot_next;
-          frame_addr_q <= wr_slot_wrap ? base_q : frame_addr_q + 1'b1;
-          chan_addr_q <= wr_slot_wrap ? base_q : frame_addr_q + 1'b1;
+          frame_addr_q <= wr_slot_wrap ? packet_cfg.base : frame_addr_q + 1'b1;
+          chan_addr_q <= wr_slot_wrap ? packet_cfg.base : frame_addr_q + 1'b1;
         end else begin
-          chan_addr_q <= chan_addr_q + BufAddrW'(depth_q);
+          chan_addr_q <= chan_addr_q + BufAddrW'(packet_cfg.depth);
         end
       end
       if (fill_load || beat_pop) begin
@@ -636,7 +630,7 @@ module bmcr_ingress
           gap_end_q[s]   <= first_index_q;
         end else if (commit_step && current) begin
           commit_index_q[s] <= commit_index_q[s] + 1'b1;
-          commit_slot_q[s]  <= (commit_slot_next == depth_q) ? '0 : commit_slot_next;
+          commit_slot_q[s]  <= (commit_slot_next == packet_cfg.depth) ? '0 : commit_slot_next;
         end
 
         // the first valid index moves when a frame that reuses its slot is opened, not at
@@ -659,28 +653,21 @@ module bmcr_ingress
 
   assign resync_o = resync_q;
 
-  // timestamp of a packet whose first frame was committed
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ts_push_q   <= 1'b0;
-      ts_stream_q <= '0;
-      ts_entry_q  <= '0;
-    end else begin
-      ts_push_q <= (state_q == PktClose) && !wr_valid_q && accepted_q && first_committed_q;
-      ts_stream_q <= stream_q;
-      ts_entry_q.index <= first_index_q[TsIndexW-1:0];
-      ts_entry_q.due_ns <= {due_high_q, due_low_q};
-    end
-  end
+  // timestamp of a packet whose first frame was committed, held in the
+  // packet registers until the store takes it
+  assign ts_push = (state_q == PktClose) && !wr_valid_q && accepted_q && first_committed_q;
+  assign ts_entry.index = first_index_q[TsIndexW-1:0];
+  assign ts_entry.due_ns = {due_high_q, due_low_q};
 
   bmcr_ts_store #(
       .Cfg(Cfg)
   ) u_ts_store (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .push_i       (ts_push_q),
-      .push_stream_i(ts_stream_q),
-      .push_entry_i (ts_entry_q),
+      .push_i       (ts_push),
+      .push_stream_i(stream_q),
+      .push_entry_i (ts_entry),
+      .push_ready_o (ts_push_ready),
       .flush_i      (ts_flush),
       .pop_i        (ts_pop_i),
       .head_valid_o (ts_head_valid_o),
@@ -715,7 +702,14 @@ module bmcr_ingress
 
   a_tready_from_fifo :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axis_rsp_o.tready == (rst_ni && !beat_full && !header_full));
+      axis_rsp_o.tready == (rst_ni && !beat_full && (in_packet_q || !header_valid_q)));
+  a_header_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) header_push |-> !header_valid_q);
+  a_header_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      header_valid_q && !header_pop |=> header_valid_q && $stable(
+      header_q
+  ));
   a_axis_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axis_req_i.tvalid && !axis_rsp_o.tready |=> axis_req_i.tvalid && $stable(
@@ -733,6 +727,11 @@ module bmcr_ingress
   a_write_in_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       jb_wr_valid_o |-> int'(jb_wr_o.addr) < int'(Cfg.buf_words));
+  a_packet_cfg_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      locked[stream_q] |=> !locked[stream_q] || $stable(
+      packet_cfg
+  ));
   a_write_owner_locked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) jb_wr_valid_o |-> locked[stream_q]);
 
@@ -776,7 +775,7 @@ module bmcr_ingress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seen_q <= '0;
-    end else if (header_pop) begin
+    end else if (header_take) begin
       seen_q <= '0;
     end else begin
       seen_q <= seen_q | packet_evt;

@@ -1,13 +1,16 @@
 module bmcr_ts_store
   import bmcr_pkg::*;
 #(
-    parameter bmcr_cfg_t Cfg = BmcrDefaultCfg
+    parameter bmcr_cfg_t Cfg = BmcrDefaultCfg,
+    // cycles from a pop to the next head, with every stream popping at once
+    parameter int unsigned RefillCycles = NumStreams
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            push_i,
     input  logic           [   StreamW-1:0] push_stream_i,
     input  bmcr_ts_entry_t                  push_entry_i,
+    output logic                            push_ready_o,
     input  logic           [NumStreams-1:0] flush_i,
     input  logic           [NumStreams-1:0] pop_i,
     output logic           [NumStreams-1:0] head_valid_o,
@@ -19,27 +22,26 @@ module bmcr_ts_store
   localparam int unsigned PtrW = SlotBits + 1;
   localparam int unsigned Words = NumStreams << SlotBits;
   localparam int unsigned EntryW = $bits(bmcr_ts_entry_t);
-  localparam int unsigned WindowDepth = 2;
 
-  // queue pointers and the head window
+  // queue pointers and the head copy
   logic [PtrW-1:0] write_ptr_q[NumStreams];
   logic [PtrW-1:0] fetch_ptr_q[NumStreams];
   logic [PtrW-1:0] count_q[NumStreams];
-  logic [1:0] window_count_q[NumStreams];
-  bmcr_ts_entry_t window_q[NumStreams][WindowDepth];
+  logic [NumStreams-1:0] head_valid_q;
+  bmcr_ts_entry_t head_q[NumStreams];
   logic [NumStreams-1:0] inflight_q;
 
   // ram port
   logic ram_req;
   logic ram_we;
   logic [TsAddrW-1:0] ram_addr;
-  bmcr_ts_entry_t ram_wdata;
   logic [EntryW-1:0] ram_rdata;
   logic read_valid_q;
   logic [StreamW-1:0] read_stream_q;
 
   logic push_accept;
   logic push_bypass;
+  logic push_ram;
   logic push_write;
   logic [NumStreams-1:0] pop;
   logic [NumStreams-1:0] returning;
@@ -48,45 +50,48 @@ module bmcr_ts_store
   logic fetch_any;
   logic [StreamW-1:0] fetch_stream;
 
-  // push
-  assign push_accept = push_i && !flush_i[push_stream_i] &&
-      (count_q[push_stream_i] != PtrW'(QueueDepth));
-  assign push_bypass = push_accept && !inflight_q[push_stream_i] &&
-      (write_ptr_q[push_stream_i] == fetch_ptr_q[push_stream_i]) &&
-      (window_count_q[push_stream_i] != 2'(WindowDepth));
-  assign push_write = push_accept && !push_bypass;
-
   // pops and returning reads
+  // a head read back from the ram is shown straight from its output, so that
+  // with every stream popping at once the last refill still arrives in time,
+  // and a flush in that cycle clears it only from the next cycle on, as it
+  // does a held head
   for (genvar s = 0; s < NumStreams; s++) begin : g_need
-    logic [1:0] occupancy;
-    assign pop[s] = pop_i[s] && (window_count_q[s] != '0) && !flush_i[s];
-    assign returning[s] = read_valid_q && (read_stream_q == StreamW'(s)) && !flush_i[s];
-    assign occupancy = window_count_q[s] - 2'(pop[s]) + 2'(returning[s]);
+    assign returning[s] = read_valid_q && (read_stream_q == StreamW'(s));
+    assign head_valid_o[s] = head_valid_q[s] || returning[s];
+    assign head_o[s] = returning[s] ? bmcr_ts_entry_t'(ram_rdata) : head_q[s];
+    assign pop[s] = pop_i[s] && head_valid_o[s] && !flush_i[s];
     assign fetch_need[s] = !flush_i[s] && (write_ptr_q[s] != fetch_ptr_q[s]) &&
-        (!inflight_q[s] || returning[s]) && (occupancy < 2'(WindowDepth));
+        (!inflight_q[s] || returning[s]) && (!head_valid_o[s] || pop[s]);
   end
 
-  // one ram access a cycle, the push first
+  // push, straight into the head of an empty queue
+  assign push_accept = push_i && !flush_i[push_stream_i] &&
+      (count_q[push_stream_i] != PtrW'(QueueDepth));
+  assign push_bypass = push_accept && (count_q[push_stream_i] == '0);
+  assign push_ram = push_accept && !push_bypass;
+
+  // one ram access a cycle, refills first because they are due within a few
+  // cycles, while a push waits at the ingress
   always_comb begin
     fetch_any = 1'b0;
     fetch_stream = '0;
     fetch_grant = '0;
-    if (!push_write) begin
-      for (int s = NumStreams - 1; s >= 0; s--) begin
-        if (fetch_need[s]) begin
-          fetch_any = 1'b1;
-          fetch_stream = StreamW'(s);
-        end
+    for (int s = NumStreams - 1; s >= 0; s--) begin
+      if (fetch_need[s]) begin
+        fetch_any = 1'b1;
+        fetch_stream = StreamW'(s);
       end
-      if (fetch_any) begin
-        fetch_grant[fetch_stream] = 1'b1;
-      end
+    end
+    if (fetch_any) begin
+      fetch_grant[fetch_stream] = 1'b1;
     end
   end
 
+  assign push_write = push_ram && !fetch_any;
+  assign push_ready_o = !push_ram || !fetch_any;
+
   assign ram_req = push_write || fetch_any;
   assign ram_we = push_write;
-  assign ram_wdata = push_entry_i;
   assign ram_addr = push_write ?
       {push_stream_i, write_ptr_q[push_stream_i][SlotBits-1:0]} :
       {fetch_stream, fetch_ptr_q[fetch_stream][SlotBits-1:0]};
@@ -99,7 +104,7 @@ module bmcr_ts_store
       .req_i  (ram_req),
       .we_i   (ram_we),
       .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
+      .wdata_i(push_entry_i),
       .rdata_o(ram_rdata)
   );
 
@@ -115,67 +120,63 @@ module bmcr_ts_store
 
   // per-stream queue state
   for (genvar s = 0; s < NumStreams; s++) begin : g_queue
-    logic push_here;
     logic bypass_here;
-    logic [1:0] kept;
-    logic append;
-    bmcr_ts_entry_t append_entry;
+    logic write_here;
 
-    assign push_here = push_accept && (push_stream_i == StreamW'(s));
     assign bypass_here = push_bypass && (push_stream_i == StreamW'(s));
-    assign kept = window_count_q[s] - 2'(pop[s]);
-    assign append = bypass_here || returning[s];
-    assign append_entry = bypass_here ? push_entry_i : bmcr_ts_entry_t'(ram_rdata);
+    assign write_here  = push_write && (push_stream_i == StreamW'(s));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         write_ptr_q[s] <= '0;
         fetch_ptr_q[s] <= '0;
         count_q[s] <= '0;
-        window_count_q[s] <= '0;
+        head_valid_q[s] <= 1'b0;
         inflight_q[s] <= 1'b0;
       end else if (flush_i[s]) begin
         write_ptr_q[s] <= '0;
         fetch_ptr_q[s] <= '0;
         count_q[s] <= '0;
-        window_count_q[s] <= '0;
+        head_valid_q[s] <= 1'b0;
         inflight_q[s] <= 1'b0;
       end else begin
-        if (push_here) begin
+        if (bypass_here || write_here) begin
           write_ptr_q[s] <= write_ptr_q[s] + 1'b1;
         end
         if (bypass_here || fetch_grant[s]) begin
           fetch_ptr_q[s] <= fetch_ptr_q[s] + 1'b1;
         end
-        count_q[s] <= count_q[s] + PtrW'(push_here) - PtrW'(pop[s]);
-        window_count_q[s] <= kept + 2'(append);
+        count_q[s] <= count_q[s] + PtrW'(bypass_here || write_here) - PtrW'(pop[s]);
+        head_valid_q[s] <= (head_valid_o[s] && !pop[s]) || bypass_here;
         inflight_q[s] <= (inflight_q[s] && !returning[s]) || fetch_grant[s];
       end
     end
 
-    // window contents are data only
+    // the head copy is data only
     always_ff @(posedge clk_i) begin
-      if (pop[s]) begin
-        window_q[s][0] <= window_q[s][1];
-      end
-      if (append) begin
-        window_q[s][kept[0]] <= append_entry;
+      if (bypass_here) begin
+        head_q[s] <= push_entry_i;
+      end else if (returning[s]) begin
+        head_q[s] <= bmcr_ts_entry_t'(ram_rdata);
       end
     end
-
-    assign head_valid_o[s] = (window_count_q[s] != '0);
-    assign head_o[s] = window_q[s][0];
   end
 
 `ifndef SYNTHESIS
   a_push_not_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push_accept |-> count_q[push_stream_i] < PtrW'(QueueDepth));
+  a_push_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push_i && !push_ready_o |=> push_i && $stable(
+      push_stream_i
+  ) && $stable(
+      push_entry_i
+  ));
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_check
     logic [PtrW-1:0] held;
-    assign held = (write_ptr_q[s] - fetch_ptr_q[s]) + PtrW'(window_count_q[s]) +
-        PtrW'(inflight_q[s]);
+    assign held = (write_ptr_q[s] - fetch_ptr_q[s]) + PtrW'(head_valid_q[s]) + PtrW'(inflight_q[s]);
 
     a_pop_not_empty :
     assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i[s] && !flush_i[s] |->
@@ -184,8 +185,12 @@ module bmcr_ts_store
     assert property (@(posedge clk_i) disable iff (!rst_ni) count_q[s] <= PtrW'(QueueDepth));
     a_count_consistent :
     assert property (@(posedge clk_i) disable iff (!rst_ni) held == count_q[s]);
-    a_window_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) window_count_q[s] <= 2'(WindowDepth));
+    a_bypass_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        count_q[s] == '0 |-> !head_valid_q[s] && !inflight_q[s]);
+    a_head_refill :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pop[s] && (count_q[s] > PtrW'(1)) |-> ##[1:RefillCycles] (head_valid_o[s] || flush_i[s]));
   end
 `endif
 
