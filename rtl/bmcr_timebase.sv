@@ -27,6 +27,9 @@ module bmcr_timebase
   localparam int unsigned BoundW = AdvW + 1;
   localparam int unsigned ToleranceShift = 4;
   localparam logic [TimeW-1:0] TickUnits = TimeW'(TickNs) << FracW;
+  // the tick grid lies within a tick of local time, so it is kept modulo 2^32 ns
+  localparam int unsigned GridW = HalfW + FracW;
+  localparam int unsigned GridUpperW = GridW - HalfW;
   localparam int unsigned SettleCycles = 3;
   localparam int unsigned SettleW = 2;
   localparam int unsigned EdgeCountW = 2;
@@ -61,10 +64,10 @@ module bmcr_timebase
   assign upper_same = now_q[LocalTimeW-1:HalfW] == last_q[LocalTimeW-1:HalfW];
   assign upper_next = now_q[LocalTimeW-1:HalfW] == last_upper_next_q;
 
-  logic       [AdvW-1:0] adv_a_q;
-  logic                  adv_a_short_q;
-  logic                  adv_a_valid_q;
-  bmcr_time_t            sample_a_q;
+  logic [ AdvW-1:0] adv_a_q;
+  logic             adv_a_short_q;
+  logic             adv_a_valid_q;
+  logic [GridW-1:0] sample_a_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -81,16 +84,16 @@ module bmcr_timebase
     last_upper_next_q <= now_q[LocalTimeW-1:HalfW] + 1'b1;
     adv_a_q           <= low_diff[AdvW-1:0];
     adv_a_short_q     <= low_diff[HalfW] ? upper_next : upper_same;
-    sample_a_q        <= now_q[TimeW-1:0];
+    sample_a_q        <= now_q[GridW-1:0];
   end
 
   // window of the advance if it becomes the increment
-  logic       [  AdvW-1:0] adv_b_q;
-  logic       [BoundW-1:0] low_bound_b_q;
-  logic       [BoundW-1:0] high_bound_b_q;
-  logic                    adv_b_short_q;
-  logic                    adv_b_valid_q;
-  bmcr_time_t              sample_b_q;
+  logic [  AdvW-1:0] adv_b_q;
+  logic [BoundW-1:0] low_bound_b_q;
+  logic [BoundW-1:0] high_bound_b_q;
+  logic              adv_b_short_q;
+  logic              adv_b_valid_q;
+  logic [ GridW-1:0] sample_b_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -105,7 +108,7 @@ module bmcr_timebase
     low_bound_b_q  <= {1'b0, adv_a_q} - {1'b0, adv_a_q >> ToleranceShift};
     high_bound_b_q <= {1'b0, adv_a_q} + {1'b0, adv_a_q >> ToleranceShift};
     adv_b_short_q  <= adv_a_short_q;
-    sample_b_q     <= sample_a_q;
+    sample_b_q     <= sample_a_q[GridW-1:0];
   end
 
   // step decision
@@ -173,14 +176,13 @@ module bmcr_timebase
     latency_q <= increment_q >> 1;
   end
 
-  // edge timestamp: low half, then high half, then period
-  logic                   stamp_low_valid_q;
-  logic       [HalfW-1:0] stamp_low_q;
-  logic       [HalfW-1:0] stamp_upper_base_q;
-  logic                   stamp_borrow_q;
-  logic                   stamp_valid_q;
-  bmcr_time_t             stamp_q;
-  logic       [  HalfW:0] stamp_low_diff;
+  // edge timestamp: low half, then high half and period
+  logic             stamp_low_valid_q;
+  logic [HalfW-1:0] stamp_low_q;
+  logic [HalfW-1:0] stamp_upper_base_q;
+  logic             stamp_borrow_q;
+  logic             stamp_valid_q;
+  logic [  HalfW:0] stamp_low_diff;
 
   assign stamp_low_diff = {1'b0, now_q[HalfW-1:0]} - {1'b0, latency_q};
 
@@ -198,10 +200,10 @@ module bmcr_timebase
     stamp_low_q        <= stamp_low_diff[HalfW-1:0];
     stamp_borrow_q     <= stamp_low_diff[HalfW];
     stamp_upper_base_q <= now_q[TimeW-1:HalfW];
-    stamp_q            <= {stamp_upper_base_q - HalfW'(stamp_borrow_q), stamp_low_q};
   end
 
-  // period
+  // the timestamp and the period are taken straight from the two halves, and
+  // the edge count waits one more cycle for the step of the same sample
   logic                        edge_q;
   bmcr_time_t                  edge_time_q;
   logic       [   PeriodW-1:0] period_q;
@@ -214,10 +216,10 @@ module bmcr_timebase
       period_q      <= '0;
       edges_since_q <= '0;
     end else begin
-      edge_q <= stamp_valid_q;
-      if (stamp_valid_q) begin
-        edge_time_q <= stamp_q;
-        period_q    <= stamp_q[PeriodW-1:0] - edge_time_q[PeriodW-1:0];
+      edge_q <= stamp_low_valid_q;
+      if (stamp_low_valid_q) begin
+        edge_time_q <= {stamp_upper_base_q - HalfW'(stamp_borrow_q), stamp_low_q};
+        period_q    <= stamp_low_q - edge_time_q[PeriodW-1:0];
       end
       // an edge stamped in the cycle of a step already carries the new time
       if (step) begin
@@ -241,20 +243,20 @@ module bmcr_timebase
     TickRun
   } tick_state_e;
 
-  tick_state_e               tick_state_q;
-  logic        [SettleW-1:0] settle_q;
-  logic                      anchor;
-  logic                      anchor_q;
-  bmcr_time_t                anchor_time_q;
-  logic                      tick_reached;
-  logic                      tick;
-  logic                      tick_q;
-  logic        [  HalfW-1:0] next_low_q;
-  logic        [  HalfW-1:0] next_upper_q;
-  logic        [  HalfW-1:0] next_upper_base_q;
-  logic                      next_carry_q;
-  logic        [    HalfW:0] next_low_sum;
-  bmcr_time_t                next_base;
+  tick_state_e                  tick_state_q;
+  logic        [   SettleW-1:0] settle_q;
+  logic                         anchor;
+  logic                         anchor_q;
+  logic        [     GridW-1:0] anchor_time_q;
+  logic                         tick_reached;
+  logic                         tick;
+  logic                         tick_q;
+  logic        [     HalfW-1:0] next_low_q;
+  logic        [GridUpperW-1:0] next_upper_q;
+  logic        [GridUpperW-1:0] next_upper_base_q;
+  logic                         next_carry_q;
+  logic        [       HalfW:0] next_low_sum;
+  logic        [     GridW-1:0] next_base;
 
   // anchor at the first registered time and at the first time after a step,
   // registered once so that the step compare and the grid sum do not share
@@ -295,37 +297,37 @@ module bmcr_timebase
 
   always_ff @(posedge clk_i) begin
     if (anchor) begin
-      anchor_time_q <= step ? sample_b_q : now_q[TimeW-1:0];
+      anchor_time_q <= step ? sample_b_q : now_q[GridW-1:0];
     end
     if (anchor_q || tick) begin
       next_low_q        <= next_low_sum[HalfW-1:0];
       next_carry_q      <= next_low_sum[HalfW];
-      next_upper_base_q <= next_base[TimeW-1:HalfW];
+      next_upper_base_q <= next_base[GridW-1:HalfW];
     end
     if (tick_state_q == TickUpper) begin
-      next_upper_q <= next_upper_base_q + TickUnits[TimeW-1:HalfW] + HalfW'(next_carry_q);
+      next_upper_q <= next_upper_base_q + TickUnits[GridW-1:HalfW] + GridUpperW'(next_carry_q);
     end
   end
 
   // grid point reached: low half, then the sign of the high half
   // the test runs on the sample whose advance is judged in the same cycle,
   // so that a step never lets the old grid tick on the new time
-  logic [  HalfW:0] reach_low_diff;
-  logic             reach_borrow_q;
-  logic [HalfW-1:0] reach_now_upper_q;
-  logic [HalfW-1:0] reach_next_upper_q;
-  logic [HalfW-1:0] reach_upper_diff;
+  logic [       HalfW:0] reach_low_diff;
+  logic                  reach_borrow_q;
+  logic [GridUpperW-1:0] reach_now_upper_q;
+  logic [GridUpperW-1:0] reach_next_upper_q;
+  logic [GridUpperW-1:0] reach_upper_diff;
 
   assign reach_low_diff   = {1'b0, sample_a_q[HalfW-1:0]} - {1'b0, next_low_q};
-  assign reach_upper_diff = reach_now_upper_q - reach_next_upper_q - HalfW'(reach_borrow_q);
+  assign reach_upper_diff = reach_now_upper_q - reach_next_upper_q - GridUpperW'(reach_borrow_q);
 
   always_ff @(posedge clk_i) begin
     reach_borrow_q     <= reach_low_diff[HalfW];
-    reach_now_upper_q  <= sample_a_q[TimeW-1:HalfW];
+    reach_now_upper_q  <= sample_a_q[GridW-1:HalfW];
     reach_next_upper_q <= next_upper_q;
   end
 
-  assign tick_reached = !reach_upper_diff[HalfW-1];
+  assign tick_reached = !reach_upper_diff[GridUpperW-1];
   assign tick_o = tick_q;
 
 `ifndef SYNTHESIS
