@@ -42,8 +42,6 @@ module bmcr_resampler
 
   // issue state
   logic                            running_q;
-  logic                            pending_q;
-  bmcr_job_t                       pending_job_q;
   logic                            busy_q;
   logic            [     TapW-1:0] tap_q;
   logic            [    SlotW-1:0] slot_q;
@@ -60,8 +58,6 @@ module bmcr_resampler
   logic                            last_tap;
   logic                            tap_fire;
   logic                            job_fire;
-  logic                            job_start;
-  bmcr_job_t                       start_job;
   logic            [    SlotW-1:0] slot_next;
   logic                            slot_wrap;
   logic            [   PhaseW-1:0] job_phase;
@@ -130,8 +126,8 @@ module bmcr_resampler
   logic signed     [  SampleW-1:0] saturated;
 
   // issue
-  assign job_phase = start_job.frac[PosFracW-1-:PhaseW];
-  assign job_weight = start_job.frac[PosFracW-PhaseW-1-:InterpW];
+  assign job_phase = job_i.frac[PosFracW-1-:PhaseW];
+  assign job_weight = job_i.frac[PosFracW-PhaseW-1-:InterpW];
 
   assign tap_in_range = (tap_q >= first_tap_q) && (tap_q < end_tap_q);
   assign last_tap = tap_q == TapW'(LastTap);
@@ -142,12 +138,10 @@ module bmcr_resampler
   // a waiting coefficient access takes the first free cycle after the job
   assign coef_req_ready_o = running_q && !busy_q;
 
-  // the next job is taken during the last tap without waiting for its grant,
-  // and it is held while that grant is refused
-  assign job_ready_o = running_q && !pending_q && !coef_req_valid_i && (!busy_q || last_tap);
+  // the next job is taken in the cycle that issues the last tap, so it needs
+  // no holding register
+  assign job_ready_o = running_q && !coef_req_valid_i && (!busy_q || (last_tap && tap_fire));
   assign job_fire = job_valid_i && job_ready_o;
-  assign job_start = pending_q ? tap_fire : job_fire && (!busy_q || tap_fire);
-  assign start_job = pending_q ? pending_job_q : job_i;
 
   assign slot_next = slot_q + SlotW'(1);
   assign slot_wrap = slot_next >= depth_q;
@@ -163,25 +157,9 @@ module bmcr_resampler
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= 1'b0;
-    end else if (job_start) begin
-      pending_q <= 1'b0;
-    end else if (job_fire) begin
-      pending_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (job_fire) begin
-      pending_job_q <= job_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
       busy_q <= 1'b0;
       tap_q  <= '0;
-    end else if (job_start) begin
+    end else if (job_fire) begin
       busy_q <= 1'b1;
       tap_q  <= '0;
     end else if (tap_fire) begin
@@ -192,16 +170,16 @@ module bmcr_resampler
 
   // job fields and ring walk
   always_ff @(posedge clk_i) begin
-    if (job_start) begin
-      first_tap_q     <= start_job.first_tap;
-      end_tap_q       <= start_job.end_tap;
-      depth_q         <= start_job.depth;
+    if (job_fire) begin
+      first_tap_q     <= job_i.first_tap;
+      end_tap_q       <= job_i.end_tap;
+      depth_q         <= job_i.depth;
       phase_q         <= job_phase;
       weight_q        <= job_weight;
       weight_mirror_q <= WeightOne - WeightW'(job_weight);
-      job_tag_q       <= start_job.tag;
-      slot_q          <= start_job.start_slot;
-      addr_q          <= start_job.ring_base + BufAddrW'(start_job.start_slot);
+      job_tag_q       <= job_i.tag;
+      slot_q          <= job_i.start_slot;
+      addr_q          <= job_i.ring_base + BufAddrW'(job_i.start_slot);
     end else if (tap_fire) begin
       if (slot_wrap) begin
         slot_q <= slot_next - depth_q;
@@ -275,22 +253,25 @@ module bmcr_resampler
     end
   end
 
+  // the stages load every cycle and the live flags mark what counts, only the
+  // multiplier operands keep still between taps so the multipliers do not
+  // toggle, and the product register keeps its enable because synthesis builds
+  // a faster multiplier behind it
+
   // fetch
   always_ff @(posedge clk_i) begin
-    if (tap_fire) begin
-      fetch_weight_q <= tap_q[MirrorBit] ? WeightW'(weight_q) : weight_mirror_q;
-      fetch_tag_q    <= job_tag_q;
-    end
+    fetch_weight_q <= tap_q[MirrorBit] ? WeightW'(weight_q) : weight_mirror_q;
+    fetch_tag_q    <= job_tag_q;
   end
 
   // operands of multiplier one
   always_ff @(posedge clk_i) begin
-    operand_tag_q <= fetch_tag_q;
+    operand_tag_q    <= fetch_tag_q;
+    operand_coef_q   <= coef_ram_rdata[CoefWordW-1-:CoefW];
+    operand_sample_q <= jb_rdata_i;
     if (fetch_live_q) begin
-      operand_coef_q   <= coef_ram_rdata[CoefWordW-1-:CoefW];
       operand_delta_q  <= coef_ram_rdata[DeltaW-1:0];
       operand_weight_q <= {1'b0, fetch_weight_q};
-      operand_sample_q <= jb_rdata_i;
     end
   end
 
@@ -298,12 +279,10 @@ module bmcr_resampler
   assign scale_product = operand_delta_q * operand_weight_q;
 
   always_ff @(posedge clk_i) begin
-    scale_tag_q <= operand_tag_q;
-    if (operand_live_q) begin
-      scale_q        <= scale_product;
-      scale_coef_q   <= operand_coef_q;
-      scale_sample_q <= operand_sample_q;
-    end
+    scale_tag_q    <= operand_tag_q;
+    scale_q        <= scale_product;
+    scale_coef_q   <= operand_coef_q;
+    scale_sample_q <= operand_sample_q;
   end
 
   // interpolated coefficient
@@ -442,14 +421,10 @@ module bmcr_resampler
   a_job_hold :
   assert property (p_hold(job_valid_i, job_ready_o, job_i));
   a_job_accept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_fire |-> !busy_q || last_tap);
-  a_job_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      job_start |-> !busy_q || (tap_fire && last_tap));
-  a_job_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q |-> busy_q && last_tap);
+      job_fire |-> !busy_q || (tap_fire && last_tap));
   a_job_issue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_start |=> busy_q && tap_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_fire |=> busy_q && tap_q == '0);
   a_start_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       job_fire |-> job_i.start_slot < job_i.depth);
