@@ -1,0 +1,5 @@
++incdir+.
+dv/model/bmcr_resampler_model_pkg.sv
+dv/model/bmcr_model_pkg.sv
+dv/tb/bmcr_tb_pkg.sv
+dv/tb/bmcr_tb.sv

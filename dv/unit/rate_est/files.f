@@ -1,0 +1,4 @@
+rtl/bmcr_pkg.sv
+rtl/bmcr_rate_est.sv
+dv/model/bmcr_loop_model_pkg.sv
+dv/unit/rate_est/bmcr_rate_est_tb.sv
