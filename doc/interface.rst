@@ -143,7 +143,7 @@ Let e be the next expected index of the stream (the commit index), D the stream'
      - resynchronize: the stream is restarted as in rule 3 and its timestamps are discarded
      - ``DISCONT`` event and discontinuity counter
    * - 5
-     - -D <= d < 0 and the first index is at or behind the playout horizon
+     - -D <= d < 0, the stream plays, and the first index is at or behind the playout horizon
      - drop
      - ``LATE`` event and late counter
    * - 6
@@ -159,7 +159,7 @@ Let e be the next expected index of the stream (the commit index), D the stream'
      - accept
      - none
 
-An accepted packet is written frame by frame. A frame whose index would reach the playout tail plus D stops the writes, the rest of the packet is discarded and an ``OVERRUN`` event is reported. The same test is made on the first beat, and a packet whose first frame fails it is dropped whole.
+An accepted packet is written frame by frame. While the stream plays, a frame whose index would reach the playout tail plus D stops the writes, the rest of the packet is discarded and an ``OVERRUN`` event is reported. The same test is made on the first beat, and a packet whose first frame fails it is dropped whole. While the stream waits or aligns, the newest samples overwrite the oldest and no overrun is reported.
 
 The commit index counts complete frames only. A sample becomes visible to the playout once its whole frame is written. The packet's timestamp is stored when ``tlast`` is consumed, and only if the packet's first frame was committed. The timestamp queue of a stream holds 32 entries and a full queue drops the new timestamp, never samples.
 
@@ -182,7 +182,7 @@ A sample is said to leave at the start of the frame that carries it. For the ser
 Groups and silence
 ~~~~~~~~~~~~~~~~~~
 
-The frames of one word-clock period form a group. A port plays a group only if the whole group's first sample was ready at the word-clock edge. Otherwise the port plays the whole period as zero and the group is lost. A sample that is not ready at its own slot plays as zero and the rest of that group plays as zero. Both cases set the stream's ``PORT_UNDERRUN`` event. A lost group is skipped by the playout, so the samples that follow it still leave on their own schedule.
+The frames of one word-clock period form a group. A port plays a group only if the whole group's first sample was ready at the word-clock edge. Otherwise the port plays the whole period as zero and the group is lost. A sample that is not ready at its own slot plays as zero and the rest of that group plays as zero. Both cases set the stream's ``PORT_UNDERRUN`` event, and a lost group also sets ``GROUP_MISSED``, while the stream plays. A lost group is skipped by the playout, so the samples that follow it still leave on their own schedule.
 
 Synthesizer frequency word
 --------------------------

@@ -69,7 +69,7 @@ The commit index of a stream is the index one past its newest complete frame, so
 Jitter-buffer RAM
 -----------------
 
-The jitter buffer is one ``bmcr_sp_ram`` of 12,288 words of 24 bits, instantiated in the scheduler. The RAM returns read data on the cycle after the request. The arbiter grants one request a cycle, in this order:
+The jitter buffer is one ``bmcr_sp_ram`` of 12,288 words of 24 bits, instantiated in the scheduler. The RAM returns read data on the cycle after the request, and only in that cycle. The arbiter grants one request a cycle, in this order:
 
 #. reference bypass reads of the scheduler,
 #. ingress data writes and resampler tap reads, alternating when both wait,
@@ -138,7 +138,7 @@ Ports
 Behaviour
 ~~~~~~~~~
 
-Beats enter a holding FIFO of at least four entries, so ``tready`` stays high while the RAM port is busy. The first beat is classified by the rules of the interface. The horizon and tail come from ``play_i``. While ``play_i[s].valid`` is low the tail is the stream's first valid index and no packet is late by index.
+Beats enter a holding FIFO of eight entries and the first beat's sideband a header register, so ``tready`` stays high while the RAM port is busy. The first beat is classified by the rules of the interface. The horizon and tail come from ``play_i``. While ``play_i[s].valid`` is low, no packet is late by index and the overrun test is not made, so the newest audio overwrites the oldest while the playout aligns. The first valid index still follows the commit index.
 
 Sample b of a packet has channel ``b mod C``. The write address starts at ``base + slot`` for each frame and moves by D per channel. After the write grant of a frame's last beat the commit index moves by one and the commit slot moves by one with wrap at D. ``pub_o`` shows the new values on the next cycle.
 
@@ -148,7 +148,7 @@ A gap writes zero to indices e to ``first_index`` - 1 of every channel with ``fi
 
 The overrun test of frame n is ``n - tail >= D``. A packet cut by overrun commits the frames before the cut. A packet whose beat count is not a multiple of C reports ``MALFORMED`` and discards its incomplete last frame. Only one event of each kind is reported per packet.
 
-The timestamp of an accepted packet is held until ``tlast``. If its first frame was committed, the entry ``{first_index[15:0], due[47:0]}`` is pushed into the stream's queue, or dropped if the queue holds 32 entries. The store is one ``bmcr_sp_ram`` of 128 x 64 bits with 32 entries per stream. The ingress keeps a copy of each queue's head in flops so that ``ts_head_o`` is always valid, and refills it from the RAM after a pop. ``ts_pop_i`` removes the head, and it is never raised for an empty queue. A step, a restart and a resynchronization empty the queues they concern.
+The timestamp of an accepted packet is held until ``tlast``. If its first frame was committed, the entry ``{first_index[15:0], due[47:0]}`` is pushed into the stream's queue, or dropped if the queue holds 32 entries. The store is one ``bmcr_sp_ram`` of 128 x 64 bits with 32 entries per stream. The ingress keeps a copy of each queue's head in flops so that ``ts_head_o`` is always valid, and refills it from the RAM after a pop. ``ts_pop_i`` removes the head, and it is never raised for an empty queue. The next head is shown within four cycles of a pop. A step, a restart and a resynchronization empty the queues they concern.
 
 A restart takes effect when no packet of the stream is in progress. The stream then has no data and ``pub_o[s].active`` is low.
 
@@ -621,4 +621,4 @@ The partition check runs in a small sequencer: C x D by repeated addition, then 
 Wrappers
 --------
 
-``bmcr_sync`` is a two-flop synchronizer of one bit with a reset value. ``bmcr_reset_sync`` asserts its output asynchronously and releases it after two clock edges. ``bmcr_sp_ram`` has parameters ``Words`` and ``Width``, one port with ``req_i``, ``we_i``, ``addr_i``, ``wdata_i`` and ``rdata_o`` one cycle later, and no reset of its contents. Arrays over 4,096 bits map to ASAP7 macros when ``BMCR_ASAP7`` is defined: the jitter buffer to six ``fakeram7_2048x39``, the coefficient table to two by two ``fakeram7_2048x39`` and the timestamp store to one ``fakeram7_128x64``. In simulation the model starts with random contents unless ``BMCR_RAM_ZERO`` is defined. ``bmcr_async_fifo`` has Gray pointers, a free-entry count on the write side and synchronous flush inputs on both sides.
+``bmcr_sync`` is a two-flop synchronizer of one bit with a reset value. ``bmcr_reset_sync`` asserts its output asynchronously and releases it after two clock edges. ``bmcr_sp_ram`` has parameters ``Words`` and ``Width``, one port with ``req_i``, ``we_i``, ``addr_i``, ``wdata_i`` and ``rdata_o`` one cycle later, and no reset of its contents. Arrays over 4,096 bits map to ASAP7 macros when ``BMCR_ASAP7`` is defined: the jitter buffer to six ``fakeram7_2048x39``, the coefficient table to two by two ``fakeram7_2048x39`` and the timestamp store to one ``fakeram7_128x64``. In simulation the model starts with random contents unless ``BMCR_RAM_ZERO`` is defined, and its read data is unknown except in the cycle after a read. ``bmcr_async_fifo`` has Gray pointers, a free-entry count on the write side and synchronous flush inputs on both sides.

@@ -1,0 +1,87 @@
+Beatrice-MCR verification
+=========================
+
+The block is verified against one transaction-level reference model and a set of self-checking testbenches, all written from the Beatrice-MCR interface and the Beatrice-MCR unit specification by engineers who did not read the RTL bodies. Expected values come from the model, from a bit-exact model of a unit's arithmetic, or from an independent floating-point computation, never from the design. Every module carries concurrent assertions on its handshakes, FIFOs and invariants, and they are on in every run.
+
+Testbenches
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - top
+     - contents
+   * - top level
+     - ``bmcr_tb``
+     - the block with behavioural models of a talker per stream with its own drifting media clock, the local time source with rate changes and steps, the synthesizer as an oscillator that follows the frequency word and drives the bit and word clocks, four codecs that decode the TDM outputs and record every sample with its frame time, and an APB host with the bring-up in the driver's order
+   * - resampler
+     - ``bmcr_resampler_tb``
+     - the resampler with a jitter-buffer stand-in whose arbiter refuses grants at random, jobs back to back, product jobs and coefficient accesses, in compressed time
+   * - servo
+     - ``bmcr_servo_tb``
+     - the servo against a phase plant in compressed time, ticks every 96 cycles
+   * - rate estimator
+     - ``bmcr_rate_est_tb``
+     - the rate estimator against a plant of four streams and a product-job responder with random delays
+
+The model packages are ``bmcr_model_pkg`` (registers, commit checks, the ingress rules, rings and counters), ``bmcr_resampler_model_pkg`` (the resampler's arithmetic, bit-exact) and ``bmcr_loop_model_pkg`` (the servo and rate loops, bit-exact, with linear loop theory for their responses).
+
+Reference samples encode their stream, channel and index, so the codec models prove that no sample is played twice or skipped once the stream is at full level, and that the mute ramp moves by one step per frame. Resampled outputs are compared with the resampler model applied to the samples that the talker sent, at the read position that the ratio gives.
+
+Tests
+-----
+
+``make test`` runs every test in the lists under ``dv/tests`` on the seed given by ``SEED`` and prints one summary line. ``make test TEST=name`` runs one test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``bringup``
+     - bring-up in exactly the driver's order, reference integrity
+   * - ``ref_bypass``
+     - a 16-channel reference stream for several hundred frames
+   * - ``resample_ratio1``
+     - a reference and three resampled streams, outputs against the model, ratio near one
+   * - ``full_load``
+     - 64 channels at 48 kHz with clustered packet bursts and AXI backpressure, no lost group or port underrun
+   * - ``mixed_rates``
+     - streams at 48, 96 and 192 kHz together
+   * - ``late_packet``
+     - a packet after its presentation time is dropped and counted, nothing else disturbed
+   * - ``missing_packet``
+     - zero-fill, one count per gap, the mute ramp around the gap
+   * - ``discontinuity``
+     - forward and backward jumps of a ring or more, a talker that restarts at index zero, stale duplicates
+   * - ``malformed``
+     - a beat count that is not a multiple of the channel count, a packet for a disabled stream
+   * - ``overrun``
+     - packets that cross the tail in mid-packet are cut at the first offending frame
+   * - ``timestamp_full``
+     - more than 32 packets in flight, every sample still plays
+   * - ``random_init``
+     - random RAM contents, resampled start-up output never shows unwritten data
+   * - ``reset_core``, ``reset_bclk``
+     - a reset of each domain alone in mid-traffic and an access in the first cycle after it
+   * - ``missed_group``
+     - a lost group and the recovery to integrity
+   * - ``registers``
+     - reset values, access types, ``pslverr``, byte strobes, W1C, counters, commit refusals, coefficient read-back
+   * - ``unit_resampler*``
+     - bit-exact outputs with random stalls, rounding and saturation, the table ends and mirror point at fraction zero, coefficient access timing, reset, and the precision figures below
+   * - ``unit_servo_*``
+     - bit-exact frequency words, responses against linear loop theory for 125 us and 1 ms measurement periods, lock, holdover, steps, realignment, clamps
+   * - ``unit_rate_*``
+     - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium
+
+Resampler precision
+-------------------
+
+The precision tests drive the resampler RTL with the real coefficient table and a long 24-bit tone, with the read position advancing by a constant ratio. A Python check fits the ideal tone at the exact read positions to the output by least squares and measures the residual with a four-term Blackman-Harris window. THD+N is the residual power from 20 Hz to 20 kHz over the tone power, and the worst image is the largest residual spur up to half the sample rate. The same measurement of a SciPy floating-point model of the resampler shows the loss of the fixed-point arithmetic, and a spur of known level is injected to calibrate the measurement.
+
+Mutation testing
+----------------
+
+A script draws one-line faults across the RTL units from a fixed seed and a fixed list of operators, and the table of faults, the test that should catch each and its result is kept with it. ``make mutants`` applies each row marked for CI to a copy of the design and runs its test.
