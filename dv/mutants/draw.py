@@ -36,6 +36,8 @@ UNIT_TEST = {
     "framer": "ref_bypass",
     "registers": "registers",
     "wrappers": "bringup",
+    "servo": "unit_servo_random",
+    "rate_estimator": "unit_rate_random",
 }
 
 UNIT_OF_FILE = [
@@ -48,6 +50,8 @@ UNIT_OF_FILE = [
     (r"bmcr_tdm_framer\.sv", "framer"),
     (r"bmcr_regs\w*\.sv", "registers"),
     (r"bmcr_(sync|reset_sync|toggle_sync|sp_ram|async_fifo)\.sv", "wrappers"),
+    (r"bmcr_servo\.sv", "servo"),
+    (r"bmcr_rate_est\.sv", "rate_estimator"),
 ]
 
 KEYWORDS = {
