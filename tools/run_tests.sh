@@ -26,7 +26,8 @@ if [ ! -s "$build/tests/run.txt" ]; then
   exit 1
 fi
 
-# a post=SCRIPT word names a Python check that reads the test's output folder
+# a post=SCRIPT word names a Python check that reads the test's output folder,
+# and state=random starts every flop of the design from a random value
 run_one() {
   local name=$1 list=$2 top=$3
   shift 3
@@ -36,7 +37,11 @@ run_one() {
   local post=""
   local args=()
   for word in "$@"; do
-    case "$word" in post=*) post=${word#post=} ;; *) args+=("$word") ;; esac
+    case "$word" in
+      post=*) post=${word#post=} ;;
+      state=random) args+=("--two-state=random:$SEED" "--two-state-module" "bmcr_top") ;;
+      *) args+=("$word") ;;
+    esac
   done
   case "$list" in dv/unit/*) rtl="" ;; esac
   rm -rf "$out"

@@ -25,3 +25,11 @@ SYNTH_THREADS ?= 2
 synth:
 	tools/synth.sh $(BUILD)/synth $(SYNTH_TOP) $(SYNTH_SDC) $(SYNTH_THREADS) "$(SYNTH_DEFINES)" \
 	  "$(SYNTH_MACRO_MODELS)" $(SYNTH_SOURCES)
+
+# mutants: the rows of the mutant table marked as in CI, or MUTANTS=all, or row ids
+MUTANTS ?= ci
+
+.PHONY: mutants
+
+mutants:
+	tools/run_mutants.sh $(BUILD)/mutants $(MUTANTS)
