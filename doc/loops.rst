@@ -6,34 +6,52 @@ Beatrice-MCR closes two kinds of loop. The media clock servo (``bmcr_servo``) st
 Servo implementation
 --------------------
 
-A reference measurement passes a five-stage pipeline before it is committed. The stages form ``departure - due - (CODEC_LATENCY << 16)`` from the ports with a carry-save step and two 32-bit halves, saturate it to 32 bits, take its magnitude and compare it with half a frame period, and the last stage holds it until it can be committed. At the commit the measurement updates ``phase_error_o``, and it either becomes the fresh measurement or, while the servo is unlocked and the magnitude exceeds half a frame, is discarded with a pulse on ``realign_o``.
+The servo has one 34-bit adder, one arithmetic right shifter of the fresh error and one comparator, which a sequencer steps through two jobs: the commit of a measurement and the tick. A measurement is reduced at the ports to ``departure - due`` in two 32-bit halves and a borrow. The commit subtracts ``CODEC_LATENCY << 16`` as a low and a high step, saturates E, compares its magnitude with half a frame and then updates ``phase_error_o`` and either keeps E as the fresh measurement or, while the servo is unlocked and the magnitude exceeds half a frame, discards it with a pulse on ``realign_o``. The tick forms D, ``I + D``, the clamped integrator, P, ``I + P`` and its clamp and the gear-change sum in six cycles and writes the loop state in the seventh. The clamps use the registered ``FREQ_LIMIT`` and its negation, so they take no adder cycle.
 
-Steps and reference changes are delayed by the same five cycles, and ticks by six, so that every event is applied in the order in which it reached the ports. Events of one cycle are applied in the order measurement, step, reference change, tick. A tick runs a seven-cycle sequence that reads the loop state in its first cycle and writes it in its last. A measurement or a reference change that falls inside this sequence is applied after it, and a newer measurement replaces a waiting one.
+The jobs run in the order in which their events reached the ports, and a measurement goes first when both came in the same cycle. A tick takes the steps that arrived up to its own cycle. A reference change drops the lock at once unless a tick is waiting or running, and then after that tick.
 
 .. list-table::
    :header-rows: 1
 
-   * - event at the ports in cycle t
+   * - event at the ports in cycle t, sequencer idle
      - effect
    * - ``ref_meas_valid_i``
-     - committed in cycle t + 5, ``realign_o`` and ``phase_error_o`` change in cycle t + 6
+     - ``realign_o`` and ``phase_error_o`` change in cycle t + 7
    * - ``step_i``
      - taken by the first tick whose pulse comes in cycle t or later
    * - ``ref_change_i``
-     - ``locked_o`` falls in cycle t + 6, or after a tick sequence in progress
+     - ``locked_o`` falls in cycle t + 1, or after a tick that is waiting or running
    * - ``tick_i``
-     - ``freq_valid_o`` pulses in cycle t + 13 with the new word on ``freq_o``
+     - ``freq_valid_o`` pulses in cycle t + 8 with the new word on ``freq_o``
 
-Ticks must be at least eight cycles apart. The time base issues one every 48,000 cycles.
+A tick that meets a commit in progress starts when the commit ends, at most five cycles later. Ticks must be at least 16 cycles apart, and the time base issues one every 48,000 cycles. A measurement that arrives while the one before it is still being committed replaces it, so the older one changes neither ``phase_error_o`` nor the fresh measurement. Measurements of the reference come one per packet, so this does not happen in operation.
 
 Rate estimator implementation
 -----------------------------
 
-A measurement of stream s passes a two-stage pipeline that forms ``departure - due - (CODEC_LATENCY << 16)``, the fill error ``F`` and the product operands, and then waits in the slot of its stream. The fill level, the frame period and the rate are taken in the cycle in which the measurement arrives. A measurement of a stream that is not resampled when it reaches its slot is dropped without a product job.
+A measurement of stream s is reduced at the ports to ``departure - due`` in two 32-bit halves and a borrow and written into the slot of its stream, together with the overshoot operand, the frame period operand and the fill level of that cycle. A measurement of a stream that is not resampled in that cycle is dropped without a product job.
 
-One sequencer serves the full slots round robin. It issues the product job, waits for its result, and then runs eleven cycles of 32-bit and 34-bit steps that finish with one write of the stream's state. The loop shifts, thresholds and limits are read while the sequence runs. With a product job accepted at once and the resampler's product latency of two cycles, the new state of a stream shows on its outputs 17 cycles after the measurement arrived. The slot is read in place and stays full until its measurement has been written, so a stream's next measurement must not arrive before then. A stream that stops being resampled while its measurement is in the sequencer abandons it, and the product job still runs to its response.
+One sequencer serves the full slots round robin with a 34-bit adder, a 34-bit work register, a 32-bit register for E and one comparator. It issues the product job with its operands read from the slot and waits for the result. It then forms ``U - O - theta`` as a low pass and a high pass of 32 bits, in which every subtraction keeps its own carry between the two, and saturates E. For a first measurement the sequence stops after U, which it writes into O, and clears theta and T. Otherwise it compares E with the lock thresholds and runs the fill loop, the ratio integrator and the ratio offset in turn. The work register shifts by eight or by one bit per cycle, so a shift by k takes ``k / 8 + k % 8`` cycles plus one, and a left shift saturates to 32 bits as it goes. The fill target, the codec latency, the loop shifts, thresholds and limits are read while the sequence runs.
 
-A step sets the first flag of a stream at once, except for a stream whose measurement is still in the pipeline or its slot. That stream's flag is set when the measurement has been written, so that the step takes effect after every measurement that arrived before it. While a stream is not resampled its state is held at the values the specification lists and its slot is emptied.
+.. list-table::
+   :header-rows: 1
+
+   * - part of the sequence
+     - cycles
+   * - product job, with the job accepted at once and the result two cycles later
+     - 4
+   * - ``U - O - theta`` and the saturation of E
+     - 10
+   * - thresholds, fill error, trims, ratio integrator and offset
+     - 15
+   * - the four shifts
+     - 4 plus the shift cycles, 14 with the default gains and at most 40
+   * - total with the default gains
+     - 47
+
+The new state of a stream shows on its outputs one cycle after the sequence ends. The slot is read in place and stays full until its measurement has been written, so a stream's next measurement must not arrive before then. With three resampled streams waiting at once the last one is written after three sequences, at most 219 cycles with any gains and prompt product jobs, which is far inside a word-clock period. A stream that stops being resampled while its measurement is in the sequencer abandons it. The product job still runs to its response, and nothing is written.
+
+A step sets the first flag of a stream at once, except for a stream whose measurement is in its slot. That stream's flag is set when the measurement has been written, so that the step takes effect after every measurement that arrived before it. While a stream is not resampled its ratio, R, the ratio offset, the saturation flags, the counts and the lock are held at zero, the first flag is set and its slot is emptied. O, theta and T are not cleared, because the first measurement loads them before any other use.
 
 Rules where the specification leaves a choice
 ---------------------------------------------
@@ -58,11 +76,11 @@ Rules where the specification leaves a choice
    * - holdover
      - entered once when the count of ticks without a measurement reaches ``HOLDOVER_TICKS``, and the count saturates at 65,535
    * - half a frame
-     - ``period_i`` and the rate of ``stream_ctl_i[ref_select]`` are taken two cycles after the measurement arrives
+     - ``period_i`` and the rate of ``stream_ctl_i[ref_select]`` are taken when the measurement is compared, six cycles after it arrives with the sequencer idle
    * - first measurement
-     - ``T = -theta`` is saturated to 32 bits, and R, the ratio offset, the saturation flags, the counts, the lock and ``phase_error_o`` are left unchanged
+     - O takes U, theta and T are cleared, and R, the ratio offset, the saturation flags, the counts, the lock and ``phase_error_o`` are left unchanged, also for the first measurement after a step
    * - differences
-     - ``U - theta`` and ``F`` are formed exactly, in 65 and 33 bits, before they are saturated or shifted
+     - ``U - O - theta`` is formed modulo 2^64 and ``F`` exactly in 33 bits, before they are saturated or shifted
    * - stream reset
      - a stream that is not resampled also drops its lock, keeps ``phase_error_o`` and pulses ``lock_change_o`` when it was locked
 
@@ -118,7 +136,7 @@ The defaults are for 125 us packets, one measurement per 125 us tick.
      - 8.8 ms
    * - timestamp loop
      - 6
-     - 13
+     - 15
      - 0.0298
      - 0.000233
      - 122

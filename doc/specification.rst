@@ -539,6 +539,8 @@ A measurement of stream s is handled as follows:
 
 So a sample that leaves late raises the ratio and the stream reads faster, and a ring that holds more than its target lowers theta, which does the same.
 
+The estimator finishes a measurement within 300 cycles, waits for the product job and the other streams included, and takes at most one measurement per stream and word-clock period. The servo takes a measurement within 8 cycles, and ticks are at least 16 cycles apart.
+
 Codec port and framer
 ---------------------
 

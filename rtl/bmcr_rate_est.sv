@@ -28,68 +28,59 @@ module bmcr_rate_est
 );
 
   localparam int unsigned HalfW = 32;
-  localparam int unsigned WideW = TimeW + 1;
-  localparam int unsigned SumW = ErrorW + 2;
-  localparam int unsigned FillW = ErrorW + 1;
+  localparam int unsigned WorkW = HalfW + 2;
+  localparam int unsigned AdjustW = 24;
+  localparam int unsigned FillW = 32;
   localparam int unsigned OperandW = ProdBW;
   localparam int unsigned OperandShift = 9;
   localparam int unsigned ProductShift = 14;
-  localparam int unsigned OvershootW = ProdW - ProductShift;
   localparam int unsigned CountW = 8;
   localparam int unsigned FillShiftW = 6;
+  localparam int unsigned ShiftCountW = 6;
+  localparam int unsigned LongShift = 8;
+  localparam int unsigned ChainSteps = 4;
   localparam int unsigned LatencyShift = FracW;
 
-  localparam logic signed [ErrorW-1:0] ErrorMax = {1'b0, {(ErrorW - 1) {1'b1}}};
-  localparam logic signed [ErrorW-1:0] RatioLimit = 32'sd4_294_967;
+  localparam logic [HalfW-1:0] ErrorMax = {1'b0, {(HalfW - 1) {1'b1}}};
+  localparam logic [HalfW-1:0] ErrorMin = {1'b1, {(HalfW - 1) {1'b0}}};
+  localparam logic [HalfW-1:0] RatioLimit = 32'd4_294_967;
+  localparam logic signed [AdjustW-1:0] AdjustMax = AdjustW'(RatioLimit);
 
-  typedef enum logic [3:0] {
-    RateIdle,
-    RateRequest,
-    RateWait,
-    RateUnderLow,
-    RateUnderHigh,
-    RateErrorLow,
-    RateErrorHigh,
-    RateErrorSat,
-    RateGains,
-    RateIntegrate,
-    RateClampIntegral,
-    RateOutput,
-    RateClampOutput,
-    RateWrite
-  } rate_state_e;
-
-  function automatic logic signed [ErrorW-1:0] clamp_limit(logic signed [SumW-1:0] value,
-                                                           logic signed [ErrorW-1:0] limit);
-    logic signed [SumW-1:0] high;
-    logic signed [SumW-1:0] low;
-    high = SumW'(limit);
-    low  = -SumW'(limit);
-    if (value > high) begin
-      return limit;
-    end else if (value < low) begin
-      return -limit;
-    end
-    return ErrorW'(value);
-  endfunction
-
-  // right shift by k, or a left shift by -k saturated to 32 bits
-  function automatic logic signed [FillW-1:0] fill_shift(logic signed [FillW-1:0] value,
-                                                         logic signed [FillShiftW-1:0] shift);
-    logic signed [FillW+ErrorW-1:0] wide;
-    logic [FillShiftW-1:0] amount;
-    logic signed [ErrorW-1:0] bound;
-    if (!shift[FillShiftW-1]) begin
-      return value >>> shift;
-    end
-    amount = -shift;
-    wide   = (FillW + ErrorW)'(value) <<< amount;
-    if (!(&wide[FillW+ErrorW-1:ErrorW-1]) && |wide[FillW+ErrorW-1:ErrorW-1]) begin
-      bound = value[FillW-1] ? ~ErrorMax : ErrorMax;
-      return FillW'(bound);
-    end
-    return FillW'(wide);
-  endfunction
+  typedef enum logic [5:0] {
+    SeqIdle,
+    SeqRequest,
+    SeqWait,
+    SeqUnderLow,
+    SeqLatencyLow,
+    SeqOffsetLow,
+    SeqThetaLow,
+    SeqUnderHigh,
+    SeqBorrowHigh,
+    SeqLatencyHigh,
+    SeqOffsetHigh,
+    SeqThetaHigh,
+    SeqSaturate,
+    SeqGood,
+    SeqBad,
+    SeqFillIntegral,
+    SeqShiftFillIntegral,
+    SeqTrim,
+    SeqCheckTrim,
+    SeqClampTrim,
+    SeqFillProportional,
+    SeqShiftFillProportional,
+    SeqTheta,
+    SeqCheckTheta,
+    SeqClampTheta,
+    SeqNegateTheta,
+    SeqShiftIntegral,
+    SeqIntegrate,
+    SeqClampIntegral,
+    SeqShiftProportional,
+    SeqOutput,
+    SeqWrite,
+    SeqFirst
+  } seq_state_e;
 
   function automatic logic [1:0] frame_shift(bmcr_rate_e rate);
     unique case (rate)
@@ -106,87 +97,61 @@ module bmcr_rate_est
     assign resampled[s] = status_i[s].state == StPlaying && global_ctl_i.ref_select != StreamW'(s);
   end
 
-  // arrival stage 1: departure - due - latency as a carry-save pair, low half,
-  // fill error and product operands
-  logic [TimeW-1:0] latency;
-  logic [PeriodW-1:0] frame_period;
-  logic [TimeW-1:0] csa_sum;
-  logic [TimeW-1:0] csa_carry;
-  logic [HalfW:0] low_sum;
-  logic arrive1_valid_q;
-  logic [StreamW-1:0] arrive1_stream_q;
-  logic [HalfW-1:0] arrive1_low_q;
-  logic arrive1_carry_q;
-  logic [HalfW-1:0] arrive1_sum_high_q;
-  logic [HalfW-1:0] arrive1_carry_high_q;
-  logic [OperandW-1:0] arrive1_overshoot_q;
-  logic [OperandW-1:0] arrive1_frame_q;
-  logic signed [FillW-1:0] arrive1_fill_error_q;
-
-  assign latency = TimeW'($signed(global_ctl_i.codec_latency_ns)) << LatencyShift;
-  assign frame_period = period_i >> frame_shift(stream_ctl_i[rate_meas_i.stream].rate);
-
-  // the two inverted operands need +2: one as the free carry bit, one as carry-in
-  assign csa_sum = rate_meas_i.departure ^ ~rate_meas_i.due ^ ~latency;
-  assign csa_carry = {
-    (rate_meas_i.departure[TimeW-2:0] & ~rate_meas_i.due[TimeW-2:0]) |
-        (rate_meas_i.departure[TimeW-2:0] & ~latency[TimeW-2:0]) |
-        (~rate_meas_i.due[TimeW-2:0] & ~latency[TimeW-2:0]),
-    1'b1
-  };
-  assign low_sum = {1'b0, csa_sum[HalfW-1:0]} + {1'b0, csa_carry[HalfW-1:0]} + (HalfW + 1)'(1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arrive1_valid_q  <= 1'b0;
-      arrive1_stream_q <= '0;
-    end else begin
-      arrive1_valid_q  <= rate_meas_valid_i;
-      arrive1_stream_q <= rate_meas_i.stream;
-    end
-  end
+  // limit registered, the clamps follow a register write one cycle later
+  logic [HalfW-1:0] fill_limit_q;
 
   always_ff @(posedge clk_i) begin
-    if (rate_meas_valid_i) begin
-      arrive1_low_q <= low_sum[HalfW-1:0];
-      arrive1_carry_q <= low_sum[HalfW];
-      arrive1_sum_high_q <= csa_sum[TimeW-1:HalfW];
-      arrive1_carry_high_q <= csa_carry[TimeW-1:HalfW];
-      arrive1_overshoot_q <= rate_meas_i.overshoot[PosFracW-1:OperandShift];
-      arrive1_frame_q <= OperandW'(frame_period >> OperandShift);
-      arrive1_fill_error_q <= FillW'(status_i[rate_meas_i.stream].fill) -
-          FillW'({stream_ctl_i[rate_meas_i.stream].fill_target, {FracW{1'b0}}});
-    end
+    fill_limit_q <= loop_ctl_i.fill_limit[HalfW-1] ? ErrorMax : loop_ctl_i.fill_limit;
   end
 
-  // arrival stage 2: high half, then the measurement waits in its stream's slot
-  logic [TimeW-1:0] arrive_difference;
-  logic arrive_store;
-
-  assign arrive_difference = {
-    arrive1_sum_high_q + arrive1_carry_high_q + HalfW'(arrive1_carry_q), arrive1_low_q
-  };
-  assign arrive_store = arrive1_valid_q && resampled[arrive1_stream_q];
-
-  logic [NumStreams-1:0] full_q;
-  logic [TimeW-1:0] slot_difference_q[NumStreams];
-  logic [OperandW-1:0] slot_overshoot_q[NumStreams];
-  logic [OperandW-1:0] slot_frame_q[NumStreams];
-  logic signed [FillW-1:0] slot_fill_error_q[NumStreams];
-
   // sequence
-  rate_state_e state_q;
+  seq_state_e state_q;
   logic [StreamW-1:0] current_q;
+  logic [StreamW-1:0] last_q;
   logic abandon_q;
   logic busy;
+  logic live;
   logic start;
   logic [StreamW-1:0] pick;
-  logic [StreamW-1:0] last_q;
   logic [NumStreams-1:0] waiting;
-  logic write;
+  logic [NumStreams-1:0] full_q;
 
-  assign busy  = state_q != RateIdle;
-  assign write = state_q == RateWrite && !abandon_q;
+  assign busy = state_q != SeqIdle;
+  assign live = busy && !abandon_q && resampled[current_q];
+
+  // arrival: departure - due in two halves straight into the slot
+  logic [HalfW:0] arrive_low;
+  logic [HalfW-1:0] arrive_high;
+  logic [PeriodW-1:0] frame_period;
+  logic [NumStreams-1:0] arrive_write;
+
+  assign arrive_low = {1'b0, rate_meas_i.departure[HalfW-1:0]} - {1'b0, rate_meas_i.due[HalfW-1:0]};
+  assign arrive_high = rate_meas_i.departure[TimeW-1:HalfW] - rate_meas_i.due[TimeW-1:HalfW];
+  assign frame_period = period_i >> frame_shift(stream_ctl_i[rate_meas_i.stream].rate);
+
+  logic [HalfW-1:0] slot_low_q[NumStreams];
+  logic [HalfW-1:0] slot_high_q[NumStreams];
+  logic [NumStreams-1:0] slot_borrow_q;
+  logic [OperandW-1:0] slot_overshoot_q[NumStreams];
+  logic [OperandW-1:0] slot_frame_q[NumStreams];
+  logic signed [FillW-1:0] slot_fill_q[NumStreams];
+
+  // a slot is read in place, so it takes no new measurement until it is written
+  for (genvar s = 0; s < NumStreams; s++) begin : g_slot
+    assign arrive_write[s] = rate_meas_valid_i && rate_meas_i.stream == StreamW'(s) &&
+        !full_q[s] && !(busy && current_q == StreamW'(s));
+
+    always_ff @(posedge clk_i) begin
+      if (arrive_write[s]) begin
+        slot_low_q[s]       <= arrive_low[HalfW-1:0];
+        slot_high_q[s]      <= arrive_high;
+        slot_borrow_q[s]    <= arrive_low[HalfW];
+        slot_overshoot_q[s] <= rate_meas_i.overshoot[PosFracW-1:OperandShift];
+        slot_frame_q[s]     <= OperandW'(frame_period >> OperandShift);
+        slot_fill_q[s]      <= status_i[s].fill;
+      end
+    end
+  end
 
   // round robin among waiting streams
   always_comb begin
@@ -204,31 +169,6 @@ module bmcr_rate_est
 
   assign start = !busy && waiting != '0;
 
-  // a slot stays full until its measurement is written, so that the sequence
-  // reads it in place
-  for (genvar s = 0; s < NumStreams; s++) begin : g_slot
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        full_q[s] <= 1'b0;
-      end else if (!resampled[s]) begin
-        full_q[s] <= 1'b0;
-      end else if (arrive_store && arrive1_stream_q == StreamW'(s)) begin
-        full_q[s] <= 1'b1;
-      end else if (write && current_q == StreamW'(s)) begin
-        full_q[s] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (arrive_store && arrive1_stream_q == StreamW'(s)) begin
-        slot_difference_q[s] <= arrive_difference;
-        slot_overshoot_q[s]  <= arrive1_overshoot_q;
-        slot_frame_q[s]      <= arrive1_frame_q;
-        slot_fill_error_q[s] <= arrive1_fill_error_q;
-      end
-    end
-  end
-
   // a stream that stops being resampled abandons its sequence, whose product
   // job still runs to its response
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -241,47 +181,17 @@ module bmcr_rate_est
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q   <= RateIdle;
-      current_q <= '0;
-      last_q    <= '0;
-    end else begin
-      unique case (state_q)
-        RateIdle: begin
-          if (start) begin
-            state_q   <= RateRequest;
-            current_q <= pick;
-            last_q    <= pick;
-          end
-        end
-        RateRequest: if (prod_ready_i) state_q <= RateWait;
-        RateWait: if (prod_rsp_valid_i) state_q <= RateUnderLow;
-        RateUnderLow: state_q <= RateUnderHigh;
-        RateUnderHigh: state_q <= RateErrorLow;
-        RateErrorLow: state_q <= RateErrorHigh;
-        RateErrorHigh: state_q <= RateErrorSat;
-        RateErrorSat: state_q <= RateGains;
-        RateGains: state_q <= RateIntegrate;
-        RateIntegrate: state_q <= RateClampIntegral;
-        RateClampIntegral: state_q <= RateOutput;
-        RateOutput: state_q <= RateClampOutput;
-        RateClampOutput: state_q <= RateWrite;
-        RateWrite: state_q <= RateIdle;
-        default: state_q <= RateIdle;
-      endcase
-    end
-  end
-
   // per-stream loop state
-  logic signed [ErrorW-1:0] integral_q[NumStreams];
-  logic signed [ErrorW-1:0] offset_q[NumStreams];
-  logic signed [ErrorW-1:0] theta_q[NumStreams];
-  logic signed [ErrorW-1:0] trim_q[NumStreams];
+  logic [HalfW-1:0] offset_low_q[NumStreams];
+  logic [HalfW-1:0] offset_high_q[NumStreams];
+  logic signed [HalfW-1:0] theta_q[NumStreams];
+  logic signed [HalfW-1:0] trim_q[NumStreams];
+  logic signed [AdjustW-1:0] integral_q[NumStreams];
+  logic signed [AdjustW-1:0] adjust_q[NumStreams];
   logic [NumStreams-1:0] saturated_high_q;
   logic [NumStreams-1:0] saturated_low_q;
-  logic [CountW-1:0] good_count_q[NumStreams];
-  logic [CountW-1:0] bad_count_q[NumStreams];
+  logic [CountW-1:0] count_q[NumStreams];
+  logic [NumStreams-1:0] count_bad_q;
   logic [NumStreams-1:0] locked_q;
   logic [NumStreams-1:0] first_q;
   logic [NumStreams-1:0] step_deferred_q;
@@ -289,293 +199,452 @@ module bmcr_rate_est
   logic signed [ErrorW-1:0] phase_error_q[NumStreams];
 
   // working registers
-  logic [TimeW-1:0] work_difference;
-  logic signed [FillW-1:0] work_fill_error;
-  logic [OperandW-1:0] work_overshoot_q;
-  logic [OperandW-1:0] work_frame_q;
-  logic signed [OvershootW-1:0] work_overshoot_time_q;
-  logic [HalfW-1:0] work_under_low_q;
-  logic work_under_borrow_q;
-  logic signed [TimeW-1:0] work_under_q;
-  logic [HalfW-1:0] work_error_low_q;
-  logic work_error_borrow_q;
-  logic signed [HalfW:0] work_error_high_q;
-  logic signed [ErrorW-1:0] work_theta_init_q;
-  logic signed [FillW-1:0] work_fill_ki_q;
-  logic signed [FillW-1:0] work_fill_kp_q;
-  logic signed [ErrorW-1:0] work_error_q;
-  logic signed [ErrorW-1:0] work_trim_init_q;
-  logic signed [SumW-1:0] work_trim_sum_q;
-  logic signed [ErrorW-1:0] work_proportional_q;
-  logic signed [ErrorW-1:0] work_derivative_q;
-  logic [ErrorW-1:0] work_magnitude_q;
-  logic signed [ErrorW-1:0] work_trim_q;
-  logic signed [SumW-1:0] work_integral_sum_q;
-  logic signed [SumW-1:0] work_theta_sum_q;
-  logic work_good_q;
-  logic work_bad_q;
-  logic signed [ErrorW-1:0] work_integral_q;
-  logic signed [ErrorW-1:0] work_theta_q;
-  logic signed [SumW-1:0] work_output_sum_q;
-  logic signed [ErrorW-1:0] work_output_q;
-  logic work_high_q;
-  logic work_low_q;
-  logic [CountW-1:0] work_good_count_q;
-  logic [CountW-1:0] work_bad_count_q;
-  logic work_locked_q;
-  logic signed [ErrorW-1:0] fill_limit;
+  logic signed [WorkW-1:0] work_q;
+  logic [HalfW-1:0] keep_q;
+  logic [ChainSteps-1:0] chain_q;
+  logic overshoot_negative_q;
+  logic good_q;
+  logic bad_q;
+  logic [ShiftCountW-1:0] shift_count_q;
+  logic shift_left_q;
 
-  // limit registered, the clamps follow a register write one cycle later
-  always_ff @(posedge clk_i) begin
-    fill_limit <= loop_ctl_i.fill_limit[ErrorW-1] ? ErrorMax : loop_ctl_i.fill_limit;
-  end
+  logic first;
+  logic [HalfW-1:0] theta_current;
 
-  // product job: overshoot times frame period
-  assign prod_valid_o = state_q == RateRequest;
-  assign prod_o.a = {1'b0, work_overshoot_q};
-  assign prod_o.b = work_frame_q;
-
-  assign work_difference = slot_difference_q[current_q];
-  assign work_fill_error = slot_fill_error_q[current_q];
-
-  always_ff @(posedge clk_i) begin
-    if (start) begin
-      work_overshoot_q <= slot_overshoot_q[pick];
-      work_frame_q     <= slot_frame_q[pick];
-    end
-    if (state_q == RateWait && prod_rsp_valid_i) begin
-      work_overshoot_time_q <= prod_rsp_i[ProdW-1:ProductShift];
-    end
-  end
-
-  // U = departure - due - latency - ov, in halves
-  logic [HalfW:0] under_low;
-  logic signed [TimeW-1:0] overshoot_wide;
-
-  assign overshoot_wide = TimeW'(work_overshoot_time_q);
-  assign under_low = {1'b0, work_difference[HalfW-1:0]} - {1'b0, overshoot_wide[HalfW-1:0]};
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == RateUnderLow) begin
-      work_under_low_q    <= under_low[HalfW-1:0];
-      work_under_borrow_q <= under_low[HalfW];
-    end
-    if (state_q == RateUnderHigh) begin
-      work_under_q <= {
-        work_difference[TimeW-1:HalfW] - overshoot_wide[TimeW-1:HalfW] -
-            HalfW'(work_under_borrow_q),
-        work_under_low_q
-      };
-    end
-  end
-
-  // U - theta in halves, the first trim and the fill shifts
-  logic signed [ErrorW-1:0] theta_current;
-  logic [HalfW:0] error_low;
-  logic signed [ErrorW-1:0] under_sat;
-
+  assign first = first_q[current_q];
   assign theta_current = theta_q[current_q];
-  assign error_low = {1'b0, work_under_q[HalfW-1:0]} - {1'b0, theta_current};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q   <= SeqIdle;
+      current_q <= '0;
+      last_q    <= '0;
+    end else begin
+      unique case (state_q)
+        SeqIdle: begin
+          if (start) begin
+            state_q   <= SeqRequest;
+            current_q <= pick;
+            last_q    <= pick;
+          end
+        end
+        SeqRequest: if (prod_ready_i) state_q <= SeqWait;
+        SeqWait: if (prod_rsp_valid_i) state_q <= SeqUnderLow;
+        SeqUnderLow: state_q <= SeqLatencyLow;
+        SeqLatencyLow: state_q <= first ? SeqUnderHigh : SeqOffsetLow;
+        SeqOffsetLow: state_q <= SeqThetaLow;
+        SeqThetaLow: state_q <= SeqUnderHigh;
+        SeqUnderHigh: state_q <= SeqBorrowHigh;
+        SeqBorrowHigh: state_q <= SeqLatencyHigh;
+        SeqLatencyHigh: state_q <= first ? SeqFirst : SeqOffsetHigh;
+        SeqOffsetHigh: state_q <= SeqThetaHigh;
+        SeqThetaHigh: state_q <= SeqSaturate;
+        SeqSaturate: state_q <= SeqGood;
+        SeqGood: state_q <= SeqBad;
+        SeqBad: state_q <= SeqFillIntegral;
+        SeqFillIntegral: state_q <= SeqShiftFillIntegral;
+        SeqShiftFillIntegral: if (shift_count_q == '0) state_q <= SeqTrim;
+        SeqTrim: state_q <= SeqCheckTrim;
+        SeqCheckTrim: state_q <= SeqClampTrim;
+        SeqClampTrim: state_q <= SeqFillProportional;
+        SeqFillProportional: state_q <= SeqShiftFillProportional;
+        SeqShiftFillProportional: if (shift_count_q == '0) state_q <= SeqTheta;
+        SeqTheta: state_q <= SeqCheckTheta;
+        SeqCheckTheta: state_q <= SeqClampTheta;
+        SeqClampTheta: state_q <= SeqNegateTheta;
+        SeqNegateTheta: state_q <= SeqShiftIntegral;
+        SeqShiftIntegral: if (shift_count_q == '0) state_q <= SeqIntegrate;
+        SeqIntegrate: state_q <= SeqClampIntegral;
+        SeqClampIntegral: state_q <= SeqShiftProportional;
+        SeqShiftProportional: if (shift_count_q == '0) state_q <= SeqOutput;
+        SeqOutput: state_q <= SeqWrite;
+        SeqWrite: state_q <= SeqIdle;
+        SeqFirst: state_q <= SeqIdle;
+        default: state_q <= SeqIdle;
+      endcase
+    end
+  end
+
+  // product job: overshoot times frame period, operands read from the slot
+  assign prod_valid_o = state_q == SeqRequest;
+  assign prod_o.a = {1'b0, slot_overshoot_q[current_q]};
+  assign prod_o.b = slot_frame_q[current_q];
+
+  // bound of the shared comparator
+  logic [HalfW-1:0] bound;
+  logic negative;
+  logic [WorkW-1:0] magnitude;
+  logic exceeds;
 
   always_comb begin
-    under_sat = ErrorW'(work_under_q);
-    if (!(&work_under_q[TimeW-1:ErrorW-1]) && |work_under_q[TimeW-1:ErrorW-1]) begin
-      under_sat = work_under_q[TimeW-1] ? ~ErrorMax : ErrorMax;
-    end
+    unique case (state_q)
+      SeqGood: bound = loop_ctl_i.lock_threshold;
+      SeqBad: bound = loop_ctl_i.unlock_threshold;
+      SeqCheckTrim, SeqCheckTheta, SeqClampTrim, SeqClampTheta: bound = fill_limit_q;
+      default: bound = RatioLimit;
+    endcase
   end
+
+  // work outside [-bound, bound], with the ones' complement as magnitude
+  assign negative  = work_q[WorkW-1];
+  assign magnitude = work_q ^ {WorkW{negative}};
+  assign exceeds   = magnitude > WorkW'(bound) || (negative && magnitude == WorkW'(bound));
+
+  // the trim clamps take the comparison of the cycle before, to keep the
+  // comparator out of the adder path
+  logic over_q;
+  logic under_q;
 
   always_ff @(posedge clk_i) begin
-    if (state_q == RateErrorLow) begin
-      work_error_low_q    <= error_low[HalfW-1:0];
-      work_error_borrow_q <= error_low[HalfW];
-      work_theta_init_q   <= under_sat;
-      work_fill_ki_q      <= fill_shift(work_fill_error, loop_ctl_i.fill_ki_shift);
-      work_fill_kp_q      <= fill_shift(work_fill_error, loop_ctl_i.fill_kp_shift);
-    end
-    if (state_q == RateErrorHigh) begin
-      work_error_high_q <= (HalfW + 1)'($signed(work_under_q[TimeW-1:HalfW])) - (HalfW + 1)
-          '($signed({HalfW{theta_current[ErrorW-1]}})) - (HalfW + 1)'(work_error_borrow_q);
-    end
+    over_q  <= exceeds && !negative;
+    under_q <= exceeds && negative;
   end
 
-  // saturate E, first trim and the fill integrator sum
-  logic signed [ WideW-1:0] error_wide;
-  logic signed [ErrorW-1:0] error_sat;
-  logic signed [ErrorW-1:0] trim_init;
+  logic signed [AdjustW-1:0] adjust_clamped;
 
-  assign error_wide = {work_error_high_q, work_error_low_q};
+  assign adjust_clamped = exceeds ? (negative ? -AdjustMax : AdjustMax) : work_q[AdjustW-1:0];
+
+  // shared adder; 64-bit differences run as a low pass and a high pass, every
+  // step keeping its own carry between the two
+  logic [WorkW-1:0] operand_x;
+  logic [WorkW-1:0] operand_y;
+  logic subtract;
+  logic carry_in;
+  logic [WorkW-1:0] sum;
+  logic chain_carry;
+  logic windup;
+  logic [HalfW-1:0] latency_low;
+  logic [HalfW-1:0] latency_high;
+  logic signed [WorkW-1:0] integral_wide;
+
+  assign latency_low = {global_ctl_i.codec_latency_ns[LatencyShift-1:0], LatencyShift'(0)};
+  assign latency_high = HalfW'($signed(global_ctl_i.codec_latency_ns[HalfW-1:LatencyShift]));
+  assign integral_wide = WorkW'(integral_q[current_q]);
+
+  assign windup = (saturated_high_q[current_q] && !negative && work_q != '0) ||
+      (saturated_low_q[current_q] && negative);
 
   always_comb begin
-    error_sat = ErrorW'(error_wide);
-    if (!(&error_wide[WideW-1:ErrorW-1]) && |error_wide[WideW-1:ErrorW-1]) begin
-      error_sat = error_wide[WideW-1] ? ~ErrorMax : ErrorMax;
-    end
-    trim_init = -work_theta_init_q;
-    if (work_theta_init_q == ~ErrorMax) begin
-      trim_init = ErrorMax;
-    end
+    operand_x = work_q;
+    operand_y = '0;
+    subtract  = 1'b0;
+    carry_in  = 1'b0;
+    unique case (state_q)
+      SeqUnderLow: begin
+        operand_x = WorkW'(slot_low_q[current_q]);
+        operand_y = WorkW'(work_q[HalfW-1:0]);
+        subtract  = 1'b1;
+        carry_in  = 1'b1;
+      end
+      SeqLatencyLow: begin
+        operand_x = WorkW'(work_q[HalfW-1:0]);
+        operand_y = WorkW'(latency_low);
+        subtract  = 1'b1;
+        carry_in  = 1'b1;
+      end
+      SeqOffsetLow: begin
+        operand_x = WorkW'(work_q[HalfW-1:0]);
+        operand_y = WorkW'(offset_low_q[current_q]);
+        subtract  = 1'b1;
+        carry_in  = 1'b1;
+      end
+      SeqThetaLow: begin
+        operand_x = WorkW'(work_q[HalfW-1:0]);
+        operand_y = WorkW'(theta_current);
+        subtract  = 1'b1;
+        carry_in  = 1'b1;
+      end
+      SeqUnderHigh: begin
+        operand_x = WorkW'(slot_high_q[current_q]);
+        operand_y = WorkW'({HalfW{overshoot_negative_q}});
+        subtract  = 1'b1;
+        carry_in  = chain_q[0];
+      end
+      SeqBorrowHigh: begin
+        operand_x = WorkW'(work_q[HalfW-1:0]);
+        subtract  = 1'b1;
+        carry_in  = !slot_borrow_q[current_q];
+      end
+      SeqLatencyHigh: begin
+        operand_x = WorkW'(work_q[HalfW-1:0]);
+        operand_y = WorkW'(latency_high);
+        subtract  = 1'b1;
+        carry_in  = chain_q[1];
+      end
+      SeqOffsetHigh: begin
+        operand_x = WorkW'(work_q[HalfW-1:0]);
+        operand_y = WorkW'(offset_high_q[current_q]);
+        subtract  = 1'b1;
+        carry_in  = chain_q[2];
+      end
+      SeqThetaHigh: begin
+        operand_x = WorkW'(work_q[HalfW-1:0]);
+        operand_y = WorkW'({HalfW{theta_current[HalfW-1]}});
+        subtract  = 1'b1;
+        carry_in  = chain_q[3];
+      end
+      SeqFillIntegral, SeqFillProportional: begin
+        operand_x = WorkW'(slot_fill_q[current_q]);
+        operand_y = WorkW'({stream_ctl_i[current_q].fill_target, FracW'(0)});
+        subtract  = 1'b1;
+        carry_in  = 1'b1;
+      end
+      SeqTrim, SeqTheta: begin
+        operand_x = WorkW'(trim_q[current_q]);
+        operand_y = work_q;
+      end
+      SeqClampTrim, SeqClampTheta: begin
+        if (over_q) begin
+          operand_x = WorkW'(fill_limit_q);
+        end else if (under_q) begin
+          operand_x = '0;
+          operand_y = WorkW'(fill_limit_q);
+          subtract  = 1'b1;
+          carry_in  = 1'b1;
+        end
+      end
+      SeqNegateTheta: begin
+        operand_x = '0;
+        operand_y = work_q;
+        subtract  = 1'b1;
+        carry_in  = 1'b1;
+      end
+      SeqIntegrate: begin
+        operand_x = integral_wide;
+        operand_y = windup ? '0 : work_q;
+      end
+      SeqOutput: begin
+        operand_x = integral_wide;
+        operand_y = work_q;
+      end
+      SeqFirst: begin
+        operand_x = '0;
+      end
+      default: ;
+    endcase
   end
 
-  always_ff @(posedge clk_i) begin
-    if (state_q == RateErrorSat) begin
-      work_error_q     <= error_sat;
-      work_trim_init_q <= trim_init;
-      work_trim_sum_q  <= SumW'(trim_q[current_q]) + SumW'(work_fill_ki_q);
-    end
-  end
+  assign sum = operand_x + (operand_y ^ {WorkW{subtract}}) + WorkW'(carry_in);
+  assign chain_carry = sum[HalfW] ^ operand_x[HalfW] ^ operand_y[HalfW] ^ subtract;
 
-  // gains, magnitude and the fill integrator
-  always_ff @(posedge clk_i) begin
-    if (state_q == RateGains) begin
-      work_proportional_q <= work_error_q >>> loop_ctl_i.rate_kp_shift;
-      work_derivative_q <= work_error_q >>> loop_ctl_i.rate_ki_shift;
-      work_magnitude_q <= work_error_q[ErrorW-1] ? ErrorW'(-work_error_q) : ErrorW'(work_error_q);
-      work_trim_q <= clamp_limit(work_trim_sum_q, fill_limit);
-    end
-  end
-
-  // anti-windup, ratio integrator and trim sums
-  logic signed [ErrorW-1:0] derivative;
+  // E saturated from the high half in work and the low half in keep
+  logic [HalfW-1:0] error_sat;
 
   always_comb begin
-    derivative = work_derivative_q;
-    if ((saturated_high_q[current_q] && work_derivative_q > 0) ||
-        (saturated_low_q[current_q] && work_derivative_q < 0)) begin
-      derivative = '0;
+    error_sat = keep_q;
+    if (work_q[HalfW-1:0] != {HalfW{keep_q[HalfW-1]}}) begin
+      error_sat = work_q[HalfW-1] ? ErrorMin : ErrorMax;
     end
   end
+
+  // shifts of 8 or 1 per cycle; a left shift saturates to 32 bits
+  logic shift_long;
+  logic shift_overflow;
+  logic signed [WorkW-1:0] shifted;
+
+  assign shift_long = shift_count_q >= ShiftCountW'(LongShift);
+
+  always_comb begin
+    if (shift_long) begin
+      shift_overflow = !(&work_q[WorkW-1:HalfW-LongShift-1]) && |work_q[WorkW-1:HalfW-LongShift-1];
+    end else begin
+      shift_overflow = !(&work_q[WorkW-1:HalfW-2]) && |work_q[WorkW-1:HalfW-2];
+    end
+    if (!shift_left_q) begin
+      shifted = shift_long ? work_q >>> LongShift : work_q >>> 1;
+    end else if (shift_overflow) begin
+      shifted = negative ? WorkW'($signed(ErrorMin)) : WorkW'(ErrorMax);
+    end else begin
+      shifted = shift_long ? work_q <<< LongShift : work_q <<< 1;
+    end
+  end
+
+  logic shift_state;
+
+  assign shift_state = state_q inside {SeqShiftFillIntegral, SeqShiftFillProportional,
+                                       SeqShiftIntegral, SeqShiftProportional};
+
+  // right shift by k, or a left shift by -k
+  function automatic logic [ShiftCountW:0] fill_shift(logic signed [FillShiftW-1:0] shift);
+    if (shift[FillShiftW-1]) begin
+      return {1'b1, ShiftCountW'(-shift)};
+    end
+    return {1'b0, ShiftCountW'(shift)};
+  endfunction
 
   always_ff @(posedge clk_i) begin
-    if (state_q == RateIntegrate) begin
-      work_integral_sum_q <= SumW'(integral_q[current_q]) + SumW'(derivative);
-      work_theta_sum_q    <= SumW'(work_trim_q) + SumW'(work_fill_kp_q);
-      work_good_q         <= work_magnitude_q <= loop_ctl_i.lock_threshold;
-      work_bad_q          <= work_magnitude_q > loop_ctl_i.unlock_threshold;
+    unique case (state_q)
+      SeqFillIntegral: {shift_left_q, shift_count_q} <= fill_shift(loop_ctl_i.fill_ki_shift);
+      SeqFillProportional: {shift_left_q, shift_count_q} <= fill_shift(loop_ctl_i.fill_kp_shift);
+      SeqNegateTheta:
+      {shift_left_q, shift_count_q} <= {1'b0, ShiftCountW'(loop_ctl_i.rate_ki_shift)};
+      SeqClampIntegral:
+      {shift_left_q, shift_count_q} <= {1'b0, ShiftCountW'(loop_ctl_i.rate_kp_shift)};
+      default: begin
+        if (shift_state && shift_count_q != '0) begin
+          shift_count_q <= shift_count_q - (shift_long ? ShiftCountW'(LongShift) : ShiftCountW'(1));
+        end
+      end
+    endcase
+  end
+
+  // work and keep
+  always_ff @(posedge clk_i) begin
+    unique case (state_q)
+      SeqIdle, SeqRequest, SeqGood, SeqBad, SeqCheckTrim, SeqCheckTheta, SeqWrite, SeqFirst: ;
+      SeqWait: work_q <= WorkW'($signed(prod_rsp_i[ProdW-1:ProductShift]));
+      SeqSaturate: work_q <= WorkW'($signed(error_sat));
+      SeqNegateTheta, SeqClampIntegral: work_q <= WorkW'($signed(keep_q));
+      SeqShiftFillIntegral, SeqShiftFillProportional, SeqShiftIntegral, SeqShiftProportional: begin
+        if (shift_count_q != '0) begin
+          work_q <= shifted;
+        end
+      end
+      default: work_q <= sum;
+    endcase
+    if (state_q == SeqWait) begin
+      overshoot_negative_q <= prod_rsp_i[ProdW-1];
+    end
+    if (state_q == SeqThetaLow) begin
+      keep_q <= sum[HalfW-1:0];
+    end else if (state_q == SeqSaturate) begin
+      keep_q <= error_sat;
+    end
+    unique case (state_q)
+      SeqUnderLow: chain_q[0] <= chain_carry;
+      SeqLatencyLow: chain_q[1] <= chain_carry;
+      SeqOffsetLow: chain_q[2] <= chain_carry;
+      SeqThetaLow: chain_q[3] <= chain_carry;
+      default: ;
+    endcase
+    if (state_q == SeqGood) begin
+      good_q <= !exceeds;
+    end
+    if (state_q == SeqBad) begin
+      bad_q <= exceeds;
     end
   end
 
-  // clamps and lock counting
-  logic [CountW-1:0] good_next;
-  logic [CountW-1:0] bad_next;
+  // lock counting; one count serves both kinds, since a good error clears the
+  // bad count and a bad one the good count
+  logic [CountW-1:0] good_count;
+  logic [CountW-1:0] bad_count;
+  logic [CountW-1:0] count_next;
   logic lock_next;
-  logic [CountW-1:0] good_current;
-  logic [CountW-1:0] bad_current;
   logic locked_current;
 
-  assign good_current   = good_count_q[current_q];
-  assign bad_current    = bad_count_q[current_q];
   assign locked_current = locked_q[current_q];
+  assign good_count = count_bad_q[current_q] ? '0 : count_q[current_q];
+  assign bad_count = count_bad_q[current_q] ? count_q[current_q] : '0;
 
   always_comb begin
-    good_next = '0;
-    bad_next  = '0;
-    if (work_good_q) begin
-      good_next = good_current + CountW'(good_current != '1);
-    end else if (work_bad_q) begin
-      bad_next = bad_current + CountW'(bad_current != '1);
+    count_next = '0;
+    if (good_q) begin
+      count_next = good_count + CountW'(good_count != '1);
+    end else if (bad_q) begin
+      count_next = bad_count + CountW'(bad_count != '1);
     end
     lock_next = locked_current;
-    if (!locked_current && work_good_q && good_next >= loop_ctl_i.lock_count) begin
+    if (!locked_current && good_q && count_next >= loop_ctl_i.lock_count) begin
       lock_next = 1'b1;
-    end else if (locked_current && work_bad_q && bad_next >= loop_ctl_i.lock_count) begin
+    end else if (locked_current && bad_q && count_next >= loop_ctl_i.lock_count) begin
       lock_next = 1'b0;
     end
-    if (lock_next != locked_current) begin
-      good_next = '0;
-      bad_next  = '0;
-    end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (state_q == RateClampIntegral) begin
-      work_integral_q   <= clamp_limit(work_integral_sum_q, RatioLimit);
-      work_theta_q      <= -clamp_limit(work_theta_sum_q, fill_limit);
-      work_good_count_q <= good_next;
-      work_bad_count_q  <= bad_next;
-      work_locked_q     <= lock_next;
-    end
-  end
+  // write strobes
+  logic write_offset_low;
+  logic write_offset_high;
+  logic write_trim;
+  logic write_theta;
+  logic write_integral;
+  logic commit;
+  logic done;
 
-  // ratio offset
-  logic signed [SumW-1:0] high_bound;
-  logic signed [SumW-1:0] low_bound;
+  assign write_offset_low = live && state_q == SeqLatencyLow && first;
+  assign write_offset_high = live && state_q == SeqLatencyHigh && first;
+  assign write_trim = live && (state_q == SeqClampTrim || state_q == SeqFirst);
+  assign write_theta = live && (state_q == SeqNegateTheta || state_q == SeqFirst);
+  assign write_integral = live && state_q == SeqClampIntegral;
+  assign commit = live && state_q == SeqWrite;
+  assign done = live && (state_q == SeqWrite || state_q == SeqFirst);
 
-  assign high_bound = SumW'(RatioLimit);
-  assign low_bound  = -SumW'(RatioLimit);
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == RateOutput) begin
-      work_output_sum_q <= SumW'(work_integral_q) + SumW'(work_proportional_q);
-    end
-    if (state_q == RateClampOutput) begin
-      work_output_q <= clamp_limit(work_output_sum_q, RatioLimit);
-      work_high_q   <= work_output_sum_q > high_bound;
-      work_low_q    <= work_output_sum_q < low_bound;
-    end
-  end
-
-  // write back
   logic [NumStreams-1:0] outstanding;
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_state
-    logic writing;
-    logic first_write;
+    logic selected;
 
-    assign outstanding[s] = full_q[s] || (arrive1_valid_q && arrive1_stream_q == StreamW'(s));
-    assign writing = write && current_q == StreamW'(s);
-    assign first_write = first_q[s];
+    assign selected = current_q == StreamW'(s);
+    assign outstanding[s] = full_q[s] || arrive_write[s];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        full_q[s] <= 1'b0;
+      end else if (!resampled[s]) begin
+        full_q[s] <= 1'b0;
+      end else if (arrive_write[s]) begin
+        full_q[s] <= 1'b1;
+      end else if (done && selected) begin
+        full_q[s] <= 1'b0;
+      end
+    end
+
+    // offset, trim and fill integrator are loaded by the first measurement
+    always_ff @(posedge clk_i) begin
+      if (write_offset_low && selected) begin
+        offset_low_q[s] <= sum[HalfW-1:0];
+      end
+      if (write_offset_high && selected) begin
+        offset_high_q[s] <= sum[HalfW-1:0];
+      end
+      if (write_trim && selected) begin
+        trim_q[s] <= sum[HalfW-1:0];
+      end
+      if (write_theta && selected) begin
+        theta_q[s] <= sum[HalfW-1:0];
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         integral_q[s]       <= '0;
-        offset_q[s]         <= '0;
-        theta_q[s]          <= '0;
-        trim_q[s]           <= '0;
+        adjust_q[s]         <= '0;
         saturated_high_q[s] <= 1'b0;
         saturated_low_q[s]  <= 1'b0;
-        good_count_q[s]     <= '0;
-        bad_count_q[s]      <= '0;
+        count_q[s]          <= '0;
+        count_bad_q[s]      <= 1'b0;
         locked_q[s]         <= 1'b0;
         first_q[s]          <= 1'b1;
         step_deferred_q[s]  <= 1'b0;
         lock_change_q[s]    <= 1'b0;
-        phase_error_q[s]    <= '0;
       end else if (!resampled[s]) begin
         integral_q[s]       <= '0;
-        offset_q[s]         <= '0;
-        theta_q[s]          <= '0;
-        trim_q[s]           <= '0;
+        adjust_q[s]         <= '0;
         saturated_high_q[s] <= 1'b0;
         saturated_low_q[s]  <= 1'b0;
-        good_count_q[s]     <= '0;
-        bad_count_q[s]      <= '0;
+        count_q[s]          <= '0;
+        count_bad_q[s]      <= 1'b0;
         locked_q[s]         <= 1'b0;
         first_q[s]          <= 1'b1;
         step_deferred_q[s]  <= 1'b0;
         lock_change_q[s]    <= locked_q[s];
-      end else if (writing) begin
-        first_q[s]         <= step_deferred_q[s] || step_i;
-        step_deferred_q[s] <= 1'b0;
-        if (first_write) begin
-          theta_q[s]       <= work_theta_init_q;
-          trim_q[s]        <= work_trim_init_q;
-          lock_change_q[s] <= 1'b0;
-        end else begin
-          integral_q[s]       <= work_integral_q;
-          offset_q[s]         <= work_output_q;
-          theta_q[s]          <= work_theta_q;
-          trim_q[s]           <= work_trim_q;
-          saturated_high_q[s] <= work_high_q;
-          saturated_low_q[s]  <= work_low_q;
-          good_count_q[s]     <= work_good_count_q;
-          bad_count_q[s]      <= work_bad_count_q;
-          locked_q[s]         <= work_locked_q;
-          lock_change_q[s]    <= work_locked_q != locked_q[s];
-          phase_error_q[s]    <= work_error_q;
-        end
       end else begin
-        lock_change_q[s] <= 1'b0;
-        if (step_i) begin
+        lock_change_q[s] <= commit && selected && lock_next != locked_q[s];
+        if (write_integral && selected) begin
+          integral_q[s] <= adjust_clamped;
+        end
+        if (commit && selected) begin
+          adjust_q[s]         <= adjust_clamped;
+          saturated_high_q[s] <= exceeds && !negative;
+          saturated_low_q[s]  <= exceeds && negative;
+          count_q[s]          <= count_next;
+          count_bad_q[s]      <= !good_q;
+          locked_q[s]         <= lock_next;
+        end
+        if (done && selected) begin
+          first_q[s]         <= step_deferred_q[s] || step_i;
+          step_deferred_q[s] <= 1'b0;
+        end else if (step_i) begin
           if (outstanding[s]) begin
             step_deferred_q[s] <= 1'b1;
           end else begin
@@ -585,7 +654,16 @@ module bmcr_rate_est
       end
     end
 
-    assign ratio_o[s] = {1'b0, !offset_q[s][ErrorW-1], offset_q[s]};
+    // the last error stays when the stream stops
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        phase_error_q[s] <= '0;
+      end else if (commit && selected) begin
+        phase_error_q[s] <= keep_q;
+      end
+    end
+
+    assign ratio_o[s] = {1'b0, !adjust_q[s][AdjustW-1], HalfW'(adjust_q[s])};
   end
 
   assign locked_o      = locked_q;
@@ -616,22 +694,28 @@ module bmcr_rate_est
 
   a_prod_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      prod_rsp_valid_i |-> state_q == RateWait);
+      prod_rsp_valid_i |-> state_q == SeqWait);
 
   a_prod_one_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == RateWait |-> !prod_valid_o);
+      state_q == SeqWait |-> !prod_valid_o);
 
   // a stream's measurement is taken before its next one arrives
   a_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      arrive_store |-> !full_q[arrive1_stream_q]);
+      rate_meas_valid_i && resampled[rate_meas_i.stream] |->
+      arrive_write[rate_meas_i.stream]);
+
+  // shifts end within their range
+  a_shift_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      shift_state |-> shift_count_q <= ShiftCountW'(32));
 
   // integrators, trim and ratio inside their clamps
   for (genvar s = 0; s < NumStreams; s++) begin : g_check
     a_integral_clamped :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        integral_q[s] <= RatioLimit && integral_q[s] >= -RatioLimit);
+        integral_q[s] <= AdjustMax && integral_q[s] >= -AdjustMax);
 
     a_ratio_limited :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -645,9 +729,9 @@ module bmcr_rate_est
 
   a_trim_clamped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      write && !first_q[current_q] |->
-      work_trim_q <= fill_limit && work_trim_q >= -fill_limit &&
-      work_theta_q <= fill_limit && work_theta_q >= -fill_limit);
+      write_trim || write_theta |->
+      $signed(sum) <= $signed(WorkW'(fill_limit_q)) &&
+      $signed(sum) >= -$signed(WorkW'(fill_limit_q)));
   /* verilator lint_on SYNCASYNCNET */
   // verilog_format: on
 `endif

@@ -27,145 +27,209 @@ module bmcr_servo
 );
 
   localparam int unsigned HalfW = 32;
-  localparam int unsigned SumW = FreqW + 2;
+  localparam int unsigned WorkW = FreqW + 2;
   localparam int unsigned CountW = 8;
   localparam int unsigned MissW = 16;
   localparam int unsigned LatencyShift = FracW;
 
-  // a measurement is committed MeasDelay cycles after it arrives, and steps and
-  // reference changes are delayed as much, so that all events are applied in
-  // the order in which they arrived; the tick comes one cycle later still, so
-  // that events of its own cycle are applied ahead of it
-  localparam int unsigned MeasDelay = 5;
-  localparam int unsigned TickDelay = MeasDelay + 1;
+  localparam logic [HalfW-1:0] LimitMax = {1'b0, {(HalfW - 1) {1'b1}}};
+  localparam logic [HalfW-1:0] ErrorMin = {1'b1, {(HalfW - 1) {1'b0}}};
 
-  localparam logic signed [FreqW-1:0] LimitMax = {1'b0, {(FreqW - 1) {1'b1}}};
-
-  typedef enum logic [2:0] {
-    TickIdle,
-    TickShift,
-    TickIntegrate,
-    TickClampIntegral,
-    TickOutput,
-    TickClampOutput,
-    TickWrite
-  } tick_state_e;
-
-  function automatic logic signed [FreqW-1:0] clamp_limit(logic signed [SumW-1:0] value,
-                                                          logic signed [FreqW-1:0] limit);
-    logic signed [SumW-1:0] high;
-    logic signed [SumW-1:0] low;
-    high = SumW'(limit);
-    low  = -SumW'(limit);
-    if (value > high) begin
-      return limit;
-    end else if (value < low) begin
-      return -limit;
-    end
-    return FreqW'(value);
-  endfunction
+  typedef enum logic [3:0] {
+    SeqIdle,
+    SeqLatencyLow,
+    SeqBorrowHigh,
+    SeqLatencyHigh,
+    SeqSaturate,
+    SeqCommit,
+    SeqTickIntegral,
+    SeqTickIntegrate,
+    SeqTickClampIntegral,
+    SeqTickOutput,
+    SeqTickClampOutput,
+    SeqTickWrite
+  } seq_state_e;
 
   logic enable;
-  logic signed [FreqW-1:0] limit;
+  logic [HalfW-1:0] limit_q;
+  logic [HalfW-1:0] limit_low;
 
   assign enable = global_ctl_i.enable;
 
   // limit registered, the clamps follow a register write one cycle later
   always_ff @(posedge clk_i) begin
-    limit <= loop_ctl_i.freq_limit[FreqW-1] ? LimitMax : loop_ctl_i.freq_limit;
+    limit_q <= loop_ctl_i.freq_limit[FreqW-1] ? LimitMax : loop_ctl_i.freq_limit;
   end
 
-  // measurement stage 1: departure - due - latency as a carry-save pair, low half
-  logic [TimeW-1:0] latency;
-  logic [TimeW-1:0] csa_sum;
-  logic [TimeW-1:0] csa_carry;
-  logic [HalfW:0] low_sum;
-  logic meas1_valid_q;
-  logic [HalfW-1:0] meas1_low_q;
-  logic meas1_carry_q;
-  logic [HalfW-1:0] meas1_sum_high_q;
-  logic [HalfW-1:0] meas1_carry_high_q;
+  assign limit_low = -limit_q;
 
-  assign latency = TimeW'($signed(global_ctl_i.codec_latency_ns)) << LatencyShift;
+  // arrival: departure - due in two halves; the latency and the borrow follow
+  // in the sequencer
+  logic [HalfW:0] arrive_low;
+  logic [HalfW-1:0] meas_low_q;
+  logic [HalfW-1:0] meas_high_q;
+  logic meas_borrow_q;
 
-  // the two inverted operands need +2: one as the free carry bit, one as carry-in
-  assign csa_sum = ref_meas_i.departure ^ ~ref_meas_i.due ^ ~latency;
-  assign csa_carry = {
-    (ref_meas_i.departure[TimeW-2:0] & ~ref_meas_i.due[TimeW-2:0]) |
-        (ref_meas_i.departure[TimeW-2:0] & ~latency[TimeW-2:0]) |
-        (~ref_meas_i.due[TimeW-2:0] & ~latency[TimeW-2:0]),
-    1'b1
-  };
-  assign low_sum = {1'b0, csa_sum[HalfW-1:0]} + {1'b0, csa_carry[HalfW-1:0]} + (HalfW + 1)'(1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      meas1_valid_q <= 1'b0;
-    end else begin
-      meas1_valid_q <= ref_meas_valid_i && enable;
-    end
-  end
+  assign arrive_low = {1'b0, ref_meas_i.departure[HalfW-1:0]} - {1'b0, ref_meas_i.due[HalfW-1:0]};
 
   always_ff @(posedge clk_i) begin
     if (ref_meas_valid_i) begin
-      meas1_low_q        <= low_sum[HalfW-1:0];
-      meas1_carry_q      <= low_sum[HalfW];
-      meas1_sum_high_q   <= csa_sum[TimeW-1:HalfW];
-      meas1_carry_high_q <= csa_carry[TimeW-1:HalfW];
+      meas_low_q    <= arrive_low[HalfW-1:0];
+      meas_borrow_q <= arrive_low[HalfW];
+      meas_high_q   <= ref_meas_i.departure[TimeW-1:HalfW] - ref_meas_i.due[TimeW-1:HalfW];
     end
   end
 
-  // measurement stage 2: high half, saturated to 32 bits
-  logic [HalfW-1:0] high_sum;
-  logic signed [ErrorW-1:0] error_sat;
-  logic meas2_valid_q;
-  logic signed [ErrorW-1:0] meas2_error_q;
+  // loop state
+  logic signed [FreqW-1:0] integral_q;
+  logic signed [FreqW-1:0] output_q;
+  logic saturated_high_q;
+  logic saturated_low_q;
+  logic fresh_q;
+  logic signed [ErrorW-1:0] fresh_error_q;
+  logic [CountW-1:0] count_q;
+  logic count_bad_q;
+  logic [MissW-1:0] miss_count_q;
+  logic locked_q;
+  logic holdover_q;
+  logic signed [ErrorW-1:0] phase_error_q;
+  logic signed [FreqW-1:0] freq_q;
+  logic freq_valid_q;
+  logic realign_q;
+  logic lock_change_q;
 
-  assign high_sum = meas1_sum_high_q + meas1_carry_high_q + HalfW'(meas1_carry_q);
+  // events waiting for the sequencer
+  logic meas_pending_q;
+  logic tick_pending_q;
+  logic tick_ahead_q;
+  logic step_pending_q;
+  logic change_pending_q;
+  logic commit_stale_q;
 
-  always_comb begin
-    error_sat = ErrorW'(meas1_low_q);
-    if (!(&{high_sum, meas1_low_q[ErrorW-1]}) && |{high_sum, meas1_low_q[ErrorW-1]}) begin
-      error_sat = high_sum[HalfW-1] ? ~LimitMax : LimitMax;
-    end
-  end
+  // sequence
+  seq_state_e state_q;
+  logic idle;
+  logic committing;
+  logic ticking;
+  logic start_commit;
+  logic start_tick;
+
+  assign idle = state_q == SeqIdle;
+  assign committing = state_q inside {SeqLatencyLow, SeqBorrowHigh, SeqLatencyHigh, SeqSaturate,
+                                      SeqCommit};
+  assign ticking = state_q inside {SeqTickIntegral, SeqTickIntegrate, SeqTickClampIntegral,
+                                   SeqTickOutput, SeqTickClampOutput, SeqTickWrite};
+
+  // a tick that came before the waiting measurement goes first
+  assign start_tick = idle && tick_pending_q && (tick_ahead_q || !meas_pending_q);
+  assign start_commit = idle && meas_pending_q && !start_tick;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      meas2_valid_q <= 1'b0;
+      state_q <= SeqIdle;
+    end else if (!enable) begin
+      state_q <= SeqIdle;
     end else begin
-      meas2_valid_q <= meas1_valid_q && enable;
+      unique case (state_q)
+        SeqIdle: begin
+          if (start_tick) begin
+            state_q <= SeqTickIntegral;
+          end else if (start_commit) begin
+            state_q <= SeqLatencyLow;
+          end
+        end
+        SeqLatencyLow: state_q <= SeqBorrowHigh;
+        SeqBorrowHigh: state_q <= SeqLatencyHigh;
+        SeqLatencyHigh: state_q <= SeqSaturate;
+        SeqSaturate: state_q <= SeqCommit;
+        SeqCommit: state_q <= SeqIdle;
+        SeqTickIntegral: state_q <= SeqTickIntegrate;
+        SeqTickIntegrate: state_q <= SeqTickClampIntegral;
+        SeqTickClampIntegral: state_q <= SeqTickOutput;
+        SeqTickOutput: state_q <= SeqTickClampOutput;
+        SeqTickClampOutput: state_q <= SeqTickWrite;
+        SeqTickWrite: state_q <= SeqIdle;
+        default: state_q <= SeqIdle;
+      endcase
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (meas1_valid_q) begin
-      meas2_error_q <= error_sat;
+  // a measurement that arrives while the one before it is being computed
+  // replaces it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meas_pending_q <= 1'b0;
+      commit_stale_q <= 1'b0;
+    end else if (!enable) begin
+      meas_pending_q <= 1'b0;
+      commit_stale_q <= 1'b0;
+    end else begin
+      if (ref_meas_valid_i) begin
+        meas_pending_q <= 1'b1;
+      end else if (start_commit) begin
+        meas_pending_q <= 1'b0;
+      end
+      if (start_commit) begin
+        commit_stale_q <= 1'b0;
+      end else if (ref_meas_valid_i && committing) begin
+        commit_stale_q <= 1'b1;
+      end
     end
   end
 
-  // measurement stage 3: magnitude
-  logic meas3_valid_q;
-  logic signed [ErrorW-1:0] meas3_error_q;
-  logic [ErrorW-1:0] meas3_magnitude_q;
+  // ticks take the steps that came up to their own cycle
+  logic tick_step_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      meas3_valid_q <= 1'b0;
+      tick_pending_q <= 1'b0;
+      tick_ahead_q   <= 1'b0;
+      tick_step_q    <= 1'b0;
+      step_pending_q <= 1'b0;
+    end else if (!enable) begin
+      tick_pending_q <= 1'b0;
+      tick_ahead_q   <= 1'b0;
+      tick_step_q    <= 1'b0;
+      step_pending_q <= 1'b0;
+    end else if (tick_i) begin
+      tick_pending_q <= 1'b1;
+      tick_ahead_q   <= !meas_pending_q && !ref_meas_valid_i;
+      tick_step_q    <= step_pending_q || step_i;
+      step_pending_q <= 1'b0;
     end else begin
-      meas3_valid_q <= meas2_valid_q && enable;
+      if (start_tick) begin
+        tick_pending_q <= 1'b0;
+      end
+      step_pending_q <= step_pending_q || step_i;
     end
   end
 
+  // shared datapath: one adder, one shifter of E and one comparator
+  logic signed [WorkW-1:0] work_q;
+  logic [HalfW-1:0] keep_q;
+  logic chain_q;
+  logic work_fresh_q;
+  logic good_q;
+  logic bad_q;
+
+  // shift amounts are registered one step ahead of their use
+  logic [ShiftW-1:0] shift_q;
+  logic signed [ErrorW-1:0] shifted;
+
   always_ff @(posedge clk_i) begin
-    if (meas2_valid_q) begin
-      meas3_error_q <= meas2_error_q;
-      meas3_magnitude_q <= meas2_error_q[ErrorW-1] ? ErrorW'(-meas2_error_q) : ErrorW'(meas2_error_q);
+    if (start_tick) begin
+      shift_q <= locked_q ? loop_ctl_i.trk_ki_shift : loop_ctl_i.acq_ki_shift;
+    end else if (state_q == SeqTickIntegral) begin
+      shift_q <= locked_q ? loop_ctl_i.trk_kp_shift : loop_ctl_i.acq_kp_shift;
+    end else if (state_q == SeqTickClampIntegral) begin
+      shift_q <= locked_q ? loop_ctl_i.acq_kp_shift : loop_ctl_i.trk_kp_shift;
     end
   end
+
+  assign shifted = fresh_error_q >>> shift_q;
 
   // half a frame of the reference
-  logic [PeriodW-1:0] half_frame_q;
+  logic [PeriodW-1:0] half_frame;
   logic [1:0] frame_shift;
 
   always_comb begin
@@ -176,255 +240,189 @@ module bmcr_servo
     endcase
   end
 
-  always_ff @(posedge clk_i) begin
-    half_frame_q <= period_i >> frame_shift;
+  assign half_frame = period_i >> frame_shift;
+
+  // value outside [-bound, bound], with the ones' complement as magnitude
+  logic signed [WorkW-1:0] compared;
+  logic [HalfW-1:0] bound;
+  logic negative;
+  logic [WorkW-1:0] magnitude;
+  logic exceeds;
+  logic [HalfW-1:0] clamped;
+
+  always_comb begin
+    compared = work_q;
+    unique case (state_q)
+      SeqCommit: bound = half_frame;
+      SeqTickIntegral: begin
+        compared = WorkW'(fresh_error_q);
+        bound = loop_ctl_i.lock_threshold;
+      end
+      SeqTickIntegrate: begin
+        compared = WorkW'(fresh_error_q);
+        bound = loop_ctl_i.unlock_threshold;
+      end
+      default:   bound = limit_q;
+    endcase
   end
 
-  // measurement stage 4: test against half a frame
-  logic meas4_valid_q;
-  logic signed [ErrorW-1:0] meas4_error_q;
-  logic [ErrorW-1:0] meas4_magnitude_q;
-  logic meas4_beyond_q;
+  assign negative  = compared[WorkW-1];
+  assign magnitude = compared ^ {WorkW{negative}};
+  assign exceeds   = magnitude > WorkW'(bound) || (negative && magnitude == WorkW'(bound));
+  assign clamped   = exceeds ? (negative ? limit_low : limit_q) : work_q[HalfW-1:0];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      meas4_valid_q <= 1'b0;
-    end else begin
-      meas4_valid_q <= meas3_valid_q && enable;
+  // adder
+  logic [WorkW-1:0] operand_x;
+  logic [WorkW-1:0] operand_y;
+  logic subtract;
+  logic carry_in;
+  logic [WorkW-1:0] sum;
+  logic chain_carry;
+  logic windup;
+  logic [HalfW-1:0] latency_low;
+  logic [HalfW-1:0] latency_high;
+
+  assign latency_low = {global_ctl_i.codec_latency_ns[LatencyShift-1:0], LatencyShift'(0)};
+  assign latency_high = HalfW'($signed(global_ctl_i.codec_latency_ns[HalfW-1:LatencyShift]));
+
+  assign windup = (saturated_high_q && !work_q[WorkW-1] && work_q != '0) ||
+      (saturated_low_q && work_q[WorkW-1]);
+
+  always_comb begin
+    operand_x = work_q;
+    operand_y = '0;
+    subtract  = 1'b0;
+    carry_in  = 1'b0;
+    unique case (state_q)
+      SeqLatencyLow: begin
+        operand_x = WorkW'(meas_low_q);
+        operand_y = WorkW'(latency_low);
+        subtract  = 1'b1;
+        carry_in  = 1'b1;
+      end
+      SeqBorrowHigh: begin
+        operand_x = WorkW'(meas_high_q);
+        subtract  = 1'b1;
+        carry_in  = !meas_borrow_q;
+      end
+      SeqLatencyHigh: begin
+        operand_x = WorkW'(work_q[HalfW-1:0]);
+        operand_y = WorkW'(latency_high);
+        subtract  = 1'b1;
+        carry_in  = chain_q;
+      end
+      SeqTickIntegrate: begin
+        operand_x = WorkW'(integral_q);
+        operand_y = work_fresh_q && !windup ? work_q : '0;
+      end
+      SeqTickOutput: begin
+        operand_x = WorkW'($signed(keep_q));
+        operand_y = work_q;
+      end
+      SeqTickClampOutput: begin
+        operand_y = WorkW'(shifted);
+        subtract  = 1'b1;
+        carry_in  = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  assign sum = operand_x + (operand_y ^ {WorkW{subtract}}) + WorkW'(carry_in);
+  assign chain_carry = sum[HalfW] ^ operand_x[HalfW] ^ operand_y[HalfW] ^ subtract;
+
+  // E saturated from the high half in work and the low half in keep
+  logic [HalfW-1:0] error_sat;
+
+  always_comb begin
+    error_sat = keep_q;
+    if (work_q[HalfW-1:0] != {HalfW{keep_q[HalfW-1]}}) begin
+      error_sat = work_q[HalfW-1] ? ErrorMin : LimitMax;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    meas4_error_q     <= meas3_error_q;
-    meas4_magnitude_q <= meas3_magnitude_q;
-    meas4_beyond_q    <= meas3_magnitude_q > half_frame_q;
-  end
-
-  // measurement stage 5: waits here while a tick is being applied, and a newer
-  // measurement replaces it
-  logic meas5_valid_q;
-  logic signed [ErrorW-1:0] meas5_error_q;
-  logic [ErrorW-1:0] meas5_magnitude_q;
-  logic meas5_beyond_q;
-  logic meas_commit;
-  logic tick_window;
-
-  assign meas_commit = meas5_valid_q && !tick_window && enable;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      meas5_valid_q <= 1'b0;
-    end else if (!enable) begin
-      meas5_valid_q <= 1'b0;
-    end else if (meas4_valid_q) begin
-      meas5_valid_q <= 1'b1;
-    end else if (meas_commit) begin
-      meas5_valid_q <= 1'b0;
+    unique case (state_q)
+      SeqLatencyLow: begin
+        keep_q  <= sum[HalfW-1:0];
+        chain_q <= chain_carry;
+      end
+      SeqBorrowHigh, SeqLatencyHigh, SeqTickIntegrate, SeqTickOutput, SeqTickClampOutput: begin
+        work_q <= sum;
+      end
+      SeqSaturate: work_q <= WorkW'($signed(error_sat));
+      SeqTickIntegral: begin
+        work_q <= WorkW'(shifted);
+        good_q <= !exceeds;
+      end
+      SeqTickClampIntegral: begin
+        keep_q <= clamped;
+        work_q <= WorkW'(shifted);
+      end
+      default: ;
+    endcase
+    if (state_q == SeqTickIntegrate) begin
+      bad_q <= exceeds;
+    end
+    if (start_tick) begin
+      work_fresh_q <= fresh_q && !tick_step_q;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (meas4_valid_q) begin
-      meas5_error_q     <= meas4_error_q;
-      meas5_magnitude_q <= meas4_magnitude_q;
-      meas5_beyond_q    <= meas4_beyond_q;
-    end
-  end
-
-  // event delay lines
-  logic [TickDelay-1:0] tick_line_q;
-  logic [MeasDelay-1:0] step_line_q;
-  logic [MeasDelay-1:0] change_line_q;
-  logic tick_event;
-  logic step_event;
-  logic change_event;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tick_line_q   <= '0;
-      step_line_q   <= '0;
-      change_line_q <= '0;
-    end else begin
-      tick_line_q   <= {tick_line_q[TickDelay-2:0], tick_i};
-      step_line_q   <= {step_line_q[MeasDelay-2:0], step_i};
-      change_line_q <= {change_line_q[MeasDelay-2:0], ref_change_i};
-    end
-  end
-
-  assign tick_event   = tick_line_q[TickDelay-1];
-  assign step_event   = step_line_q[MeasDelay-1];
-  assign change_event = change_line_q[MeasDelay-1];
-
-  // loop state
-  logic signed [FreqW-1:0] integral_q;
-  logic signed [FreqW-1:0] output_q;
-  logic saturated_high_q;
-  logic saturated_low_q;
-  logic fresh_q;
-  logic signed [ErrorW-1:0] fresh_error_q;
-  logic [ErrorW-1:0] fresh_magnitude_q;
-  logic [CountW-1:0] good_count_q;
-  logic [CountW-1:0] bad_count_q;
-  logic [MissW-1:0] miss_count_q;
-  logic locked_q;
-  logic holdover_q;
-  logic step_pending_q;
-  logic change_pending_q;
-  logic signed [ErrorW-1:0] phase_error_q;
-  logic signed [FreqW-1:0] freq_q;
-  logic freq_valid_q;
-  logic realign_q;
-  logic lock_change_q;
-
-  // tick sequence
-  tick_state_e tick_state_q;
-  logic tick_start;
-  logic tick_write;
-  logic work_step_q;
-  logic work_fresh_q;
-  logic signed [ErrorW-1:0] work_proportional_q;
-  logic signed [ErrorW-1:0] work_derivative_q;
-  logic signed [ErrorW-1:0] work_other_proportional_q;
-  logic work_good_q;
-  logic work_bad_q;
-  logic signed [SumW-1:0] work_integral_sum_q;
-  logic signed [FreqW-1:0] work_integral_q;
-  logic signed [FreqW-1:0] work_hold_q;
-  logic signed [SumW-1:0] work_output_sum_q;
-  logic signed [SumW-1:0] work_gear_sum_q;
-  logic signed [FreqW-1:0] work_output_q;
-  logic signed [FreqW-1:0] work_gear_q;
-  logic work_high_q;
-  logic work_low_q;
-  logic [CountW-1:0] work_good_count_q;
-  logic [CountW-1:0] work_bad_count_q;
-  logic work_locked_q;
-
-  assign tick_start  = tick_event && enable && tick_state_q == TickIdle;
-  assign tick_window = tick_start || tick_state_q != TickIdle;
-  assign tick_write  = tick_state_q == TickWrite && enable;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tick_state_q <= TickIdle;
-    end else if (!enable) begin
-      tick_state_q <= TickIdle;
-    end else begin
-      unique case (tick_state_q)
-        TickIdle: if (tick_start) tick_state_q <= TickShift;
-        TickShift: tick_state_q <= TickIntegrate;
-        TickIntegrate: tick_state_q <= TickClampIntegral;
-        TickClampIntegral: tick_state_q <= TickOutput;
-        TickOutput: tick_state_q <= TickClampOutput;
-        TickClampOutput: tick_state_q <= TickWrite;
-        TickWrite: tick_state_q <= TickIdle;
-        default: tick_state_q <= TickIdle;
-      endcase
-    end
-  end
-
-  // gains in force and those of the other lock state
-  logic [ShiftW-1:0] kp_shift;
-  logic [ShiftW-1:0] ki_shift;
-  logic [ShiftW-1:0] other_kp_shift;
-
-  assign kp_shift = locked_q ? loop_ctl_i.trk_kp_shift : loop_ctl_i.acq_kp_shift;
-  assign ki_shift = locked_q ? loop_ctl_i.trk_ki_shift : loop_ctl_i.acq_ki_shift;
-  assign other_kp_shift = locked_q ? loop_ctl_i.acq_kp_shift : loop_ctl_i.trk_kp_shift;
-
-  // tick 1: snapshot, shifts and thresholds
-  always_ff @(posedge clk_i) begin
-    if (tick_start) begin
-      work_step_q <= step_pending_q;
-      work_fresh_q <= fresh_q && !step_pending_q;
-      work_proportional_q <= fresh_error_q >>> kp_shift;
-      work_derivative_q <= fresh_error_q >>> ki_shift;
-      work_other_proportional_q <= fresh_error_q >>> other_kp_shift;
-      work_good_q <= fresh_magnitude_q <= loop_ctl_i.lock_threshold;
-      work_bad_q <= fresh_magnitude_q > loop_ctl_i.unlock_threshold;
-    end
-  end
-
-  // tick 2: anti-windup, integrator sum and lock counting
-  logic signed [ErrorW-1:0] derivative;
-  logic [CountW-1:0] good_next;
-  logic [CountW-1:0] bad_next;
+  // lock counting; one count serves both kinds, since a good error clears the
+  // bad count and a bad one the good count
+  logic [CountW-1:0] good_count;
+  logic [CountW-1:0] bad_count;
+  logic [CountW-1:0] count_next;
   logic lock_next;
 
-  always_comb begin
-    derivative = work_derivative_q;
-    if ((saturated_high_q && work_derivative_q > 0) ||
-        (saturated_low_q && work_derivative_q < 0)) begin
-      derivative = '0;
-    end
-  end
+  assign good_count = count_bad_q ? '0 : count_q;
+  assign bad_count  = count_bad_q ? count_q : '0;
 
   always_comb begin
-    good_next = '0;
-    bad_next  = '0;
-    if (work_good_q) begin
-      good_next = good_count_q + CountW'(good_count_q != '1);
-    end else if (work_bad_q) begin
-      bad_next = bad_count_q + CountW'(bad_count_q != '1);
+    count_next = '0;
+    if (good_q) begin
+      count_next = good_count + CountW'(good_count != '1);
+    end else if (bad_q) begin
+      count_next = bad_count + CountW'(bad_count != '1);
     end
     lock_next = locked_q;
-    if (!locked_q && work_good_q && good_next >= loop_ctl_i.lock_count) begin
+    if (!locked_q && good_q && count_next >= loop_ctl_i.lock_count) begin
       lock_next = 1'b1;
-    end else if (locked_q && work_bad_q && bad_next >= loop_ctl_i.lock_count) begin
+    end else if (locked_q && bad_q && count_next >= loop_ctl_i.lock_count) begin
       lock_next = 1'b0;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (tick_state_q == TickShift) begin
-      work_integral_sum_q <= SumW'(integral_q) + SumW'(derivative);
-      work_good_count_q   <= good_next;
-      work_bad_count_q    <= bad_next;
-      work_locked_q       <= lock_next;
-      work_hold_q         <= clamp_limit(SumW'(integral_q), limit);
-    end
-  end
-
-  // tick 3: clamp the integrator
-  always_ff @(posedge clk_i) begin
-    if (tick_state_q == TickIntegrate) begin
-      work_integral_q <= clamp_limit(work_integral_sum_q, limit);
-    end
-  end
-
-  // tick 4: output and gear-change sums
-  always_ff @(posedge clk_i) begin
-    if (tick_state_q == TickClampIntegral) begin
-      work_output_sum_q <= SumW'(work_integral_q) + SumW'(work_proportional_q);
-      work_gear_sum_q <= SumW'(work_integral_q) + SumW'(work_proportional_q) -
-          SumW'(work_other_proportional_q);
-    end
-  end
-
-  // tick 5: clamp the output and the gear-changed integrator
-  logic signed [SumW-1:0] high_bound;
-  logic signed [SumW-1:0] low_bound;
-
-  assign high_bound = SumW'(limit);
-  assign low_bound  = -SumW'(limit);
-
-  always_ff @(posedge clk_i) begin
-    if (tick_state_q == TickOutput) begin
-      work_output_q <= clamp_limit(work_output_sum_q, limit);
-      work_gear_q   <= clamp_limit(work_gear_sum_q, limit);
-      work_high_q   <= work_output_sum_q > high_bound;
-      work_low_q    <= work_output_sum_q < low_bound;
-    end
-  end
-
-  // tick 6: write the loop state
+  // tick write
+  logic tick_write;
   logic update;
   logic [MissW-1:0] miss_next;
   logic enter_holdover;
+  logic meas_commit;
+  logic meas_beyond;
 
+  assign tick_write = state_q == SeqTickWrite && enable;
   assign update = work_fresh_q;
   assign miss_next = miss_count_q + MissW'(miss_count_q != '1);
   assign enter_holdover = !update && !holdover_q && miss_next >= loop_ctl_i.holdover_ticks;
+  assign meas_commit = state_q == SeqCommit && !commit_stale_q && enable;
+  assign meas_beyond = !locked_q && exceeds;
+
+  // reference changes that meet a tick wait for its end
+  logic change_now;
+
+  assign change_now = (ref_change_i || change_pending_q) && !tick_pending_q && !ticking;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      change_pending_q <= 1'b0;
+    end else if (!enable) begin
+      change_pending_q <= 1'b0;
+    end else begin
+      change_pending_q <= (ref_change_i || change_pending_q) && !change_now;
+    end
+  end
 
   // lock state and counts
   logic locked_d;
@@ -432,12 +430,12 @@ module bmcr_servo
   always_comb begin
     locked_d = locked_q;
     if (tick_write) begin
-      if (work_step_q || enter_holdover) begin
+      if (tick_step_q || enter_holdover) begin
         locked_d = 1'b0;
       end else if (update) begin
-        locked_d = work_locked_q;
+        locked_d = lock_next;
       end
-    end else if (!tick_window && (change_event || change_pending_q)) begin
+    end else if (change_now) begin
       locked_d = 1'b0;
     end
   end
@@ -446,49 +444,25 @@ module bmcr_servo
     if (!rst_ni) begin
       locked_q      <= 1'b0;
       lock_change_q <= 1'b0;
-      good_count_q  <= '0;
-      bad_count_q   <= '0;
+      count_q       <= '0;
+      count_bad_q   <= 1'b0;
     end else if (!enable) begin
       locked_q      <= 1'b0;
       lock_change_q <= locked_q;
-      good_count_q  <= '0;
-      bad_count_q   <= '0;
+      count_q       <= '0;
+      count_bad_q   <= 1'b0;
     end else begin
       locked_q      <= locked_d;
       lock_change_q <= locked_d != locked_q;
       if (tick_write) begin
-        if (work_step_q) begin
-          good_count_q <= '0;
-          bad_count_q  <= '0;
+        if (tick_step_q) begin
+          count_q     <= '0;
+          count_bad_q <= 1'b0;
         end else if (update) begin
-          good_count_q <= work_good_count_q;
-          bad_count_q  <= work_bad_count_q;
+          count_q     <= count_next;
+          count_bad_q <= !good_q;
         end
       end
-    end
-  end
-
-  // reference changes that meet a tick wait for its end
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      change_pending_q <= 1'b0;
-    end else if (!enable) begin
-      change_pending_q <= 1'b0;
-    end else if (tick_window) begin
-      change_pending_q <= change_pending_q || change_event;
-    end else begin
-      change_pending_q <= 1'b0;
-    end
-  end
-
-  // steps are taken by the next tick
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_pending_q <= 1'b0;
-    end else if (!enable) begin
-      step_pending_q <= 1'b0;
-    end else begin
-      step_pending_q <= step_event || (step_pending_q && !tick_start);
     end
   end
 
@@ -508,19 +482,20 @@ module bmcr_servo
       saturated_low_q  <= 1'b0;
       miss_count_q     <= '0;
       holdover_q       <= 1'b0;
+    end else if (state_q == SeqTickClampOutput && update) begin
+      output_q         <= clamped;
+      saturated_high_q <= exceeds && !negative;
+      saturated_low_q  <= exceeds && negative;
     end else if (tick_write) begin
       if (update) begin
-        integral_q       <= work_locked_q != locked_q ? work_gear_q : work_integral_q;
-        output_q         <= work_output_q;
-        saturated_high_q <= work_high_q;
-        saturated_low_q  <= work_low_q;
-        miss_count_q     <= '0;
-        holdover_q       <= 1'b0;
+        integral_q   <= lock_next != locked_q ? clamped : keep_q;
+        miss_count_q <= '0;
+        holdover_q   <= 1'b0;
       end else begin
         miss_count_q <= miss_next;
         if (enter_holdover) begin
           holdover_q <= 1'b1;
-          output_q   <= work_hold_q;
+          output_q   <= keep_q;
         end
       end
     end
@@ -532,7 +507,7 @@ module bmcr_servo
       fresh_q <= 1'b0;
     end else if (!enable) begin
       fresh_q <= 1'b0;
-    end else if (meas_commit && !(!locked_q && meas5_beyond_q)) begin
+    end else if (meas_commit && !meas_beyond) begin
       fresh_q <= 1'b1;
     end else if (tick_write) begin
       fresh_q <= 1'b0;
@@ -540,9 +515,8 @@ module bmcr_servo
   end
 
   always_ff @(posedge clk_i) begin
-    if (meas_commit) begin
-      fresh_error_q     <= meas5_error_q;
-      fresh_magnitude_q <= meas5_magnitude_q;
+    if (meas_commit && !meas_beyond) begin
+      fresh_error_q <= work_q[ErrorW-1:0];
     end
   end
 
@@ -555,18 +529,12 @@ module bmcr_servo
       freq_valid_q  <= 1'b0;
     end else begin
       if (meas_commit) begin
-        phase_error_q <= meas5_error_q;
+        phase_error_q <= work_q[ErrorW-1:0];
       end
-      realign_q    <= meas_commit && !locked_q && meas5_beyond_q;
+      realign_q    <= meas_commit && meas_beyond;
       freq_valid_q <= tick_write;
       if (tick_write) begin
-        if (update) begin
-          freq_q <= work_output_q;
-        end else if (enter_holdover) begin
-          freq_q <= work_hold_q;
-        end else begin
-          freq_q <= output_q;
-        end
+        freq_q <= enter_holdover ? keep_q : output_q;
       end
     end
   end
@@ -581,7 +549,8 @@ module bmcr_servo
     loop_ctl_i.rate_ki_shift,
     loop_ctl_i.fill_kp_shift,
     loop_ctl_i.fill_ki_shift,
-    loop_ctl_i.fill_limit
+    loop_ctl_i.fill_limit,
+    sum[WorkW-1:HalfW]
   };
 
   assign freq_o = freq_q;
@@ -599,25 +568,27 @@ module bmcr_servo
   a_integral_clamped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tick_write && update |->
-      work_integral_q <= limit && work_integral_q >= -limit &&
-      work_gear_q <= limit && work_gear_q >= -limit);
+      $signed(keep_q) <= $signed(limit_q) && $signed(keep_q) >= -$signed(limit_q) &&
+      $signed(clamped) <= $signed(limit_q) && $signed(clamped) >= -$signed(limit_q));
 
   a_output_clamped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tick_write && update |-> work_output_q <= limit && work_output_q >= -limit);
+      state_q == SeqTickClampOutput && update |->
+      $signed(clamped) <= $signed(limit_q) && $signed(clamped) >= -$signed(limit_q));
 
   a_hold_clamped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tick_write && enter_holdover |-> work_hold_q <= limit && work_hold_q >= -limit);
+      tick_write && enter_holdover |->
+      $signed(keep_q) <= $signed(limit_q) && $signed(keep_q) >= -$signed(limit_q));
 
   a_word_limited :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      freq_valid_o |-> freq_o <= $past(limit) && freq_o >= -$past(limit));
+      freq_valid_o |-> freq_o <= $signed($past(limit_q)) && freq_o >= -$signed($past(limit_q)));
 
   // events are far enough apart for the sequence
   a_tick_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tick_event |-> tick_state_q == TickIdle);
+      tick_i && enable |-> !tick_pending_q && !ticking);
 
   a_commit_outside_tick :
   assert property (@(posedge clk_i) disable iff (!rst_ni) meas_commit |-> !tick_write);
