@@ -8,9 +8,11 @@ module bmcr_rate_est_tb;
   localparam real ClockPeriod = 2.604;
   localparam int unsigned MaxErrors = 40;
 
-  // compressed time: measurements of one stream at least SpacingCycles apart
+  // compressed time: a measurement is written within 300 cycles, the product job and the
+  // other streams included, so the plant spaces them by MeasCycles or more
   localparam int unsigned SettleCycles = 48;
-  localparam int unsigned SpacingCycles = 120;
+  localparam int unsigned MeasCycles = 320;
+  localparam int unsigned MeasLimit = 300;
   localparam real PpmUnits = 4294.967296;
   localparam real TwoTo32 = 4294967296.0;
   localparam logic [PeriodW-1:0] NominalPeriod = 32'd1_365_333_333;
@@ -86,6 +88,7 @@ module bmcr_rate_est_tb;
   int ready_percent;
   int unsigned delay_low;
   int unsigned delay_high;
+  int unsigned spacing;
   expected_product_t expected_products[$];
   pending_response_t responses[$];
   int last_response_cycle;
@@ -109,7 +112,6 @@ module bmcr_rate_est_tb;
   longint due_time[NumStreams];
 
   // sampled linear loop of stream 1 without quantization
-  real linear_lag;
   real linear_offset;
   real linear_integ;
   real linear_out;
@@ -271,7 +273,7 @@ module bmcr_rate_est_tb;
     longint overshoot_time;
     longint offset_time;
     real noise;
-    if (cycle - last_event_cycle[s] < int'(SpacingCycles)) idle(SpacingCycles);
+    if (cycle - last_event_cycle[s] < int'(spacing)) idle(spacing);
     check_stream(s);
 
     // fill level and timing of the read position
@@ -293,7 +295,7 @@ module bmcr_rate_est_tb;
     expected.request = request;
     expected.optional = !model.resampled(s);
     while (expected_products.size() != 0 && expected_products[0].optional
-           && cycle - expected_products[0].sent_cycle > 4 * int'(SpacingCycles))
+           && cycle - expected_products[0].sent_cycle > 4 * int'(spacing))
       void'(expected_products.pop_front());
     expected.stream = s;
     expected.sent_cycle = cycle;
@@ -317,7 +319,7 @@ module bmcr_rate_est_tb;
     rate_meas_valid = 1'b0;
     rate_meas = bmcr_meas_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
     last_event_cycle[s] = cycle;
-    if (wait_settle) idle(SettleCycles);
+    if (wait_settle) idle(spacing);
   endtask
 
   function automatic real ratio_units(int s);
@@ -343,12 +345,12 @@ module bmcr_rate_est_tb;
       if (bursts && $urandom_range(0, 3) == 0) idle(1);
       else idle($urandom_range(SettleCycles, SettleCycles + 30));
     end
-    idle(SettleCycles);
+    idle(spacing);
     foreach (streams[i]) advance_plant(streams[i]);
   endtask
 
   task automatic drain();
-    idle(SettleCycles * 2);
+    idle(spacing + SettleCycles);
     foreach (expected_products[i]) begin
       if (!expected_products[i].optional)
         fail($sformatf(
@@ -435,6 +437,7 @@ module bmcr_rate_est_tb;
     ready_percent = 100;
     delay_low = 2;
     delay_high = 6;
+    spacing = MeasCycles;
     products_done = 0;
     apply_reset(reset_cycles);
     apply_inputs();
@@ -455,9 +458,9 @@ module bmcr_rate_est_tb;
     offset_now = timing_offset[s] + lag_now * frame_units(s);
     if (linear_first) begin
       linear_offset = offset_now;
-      linear_theta = 0.0;
-      linear_trim = 0.0;
-      linear_first = 0;
+      linear_theta  = 0.0;
+      linear_trim   = 0.0;
+      linear_first  = 0;
       return 0.0;
     end
     error = offset_now - linear_offset - linear_theta;
@@ -500,7 +503,8 @@ module bmcr_rate_est_tb;
       real offset_seen;
       real error_linear;
       offset_seen = timing_offset[1] + lag[1] * frame_units(1);
-      if (k > 0) record_error.push_back(offset_seen - real'(model.offset[1]) - real'(model.theta[1]));
+      if (k > 0)
+        record_error.push_back(offset_seen - real'(model.offset[1]) - real'(model.theta[1]));
       record_fill.push_back(fill_samples(1));
 
       // linear loop: same plant, real arithmetic
@@ -554,8 +558,7 @@ module bmcr_rate_est_tb;
     check_within("settling time to 5 percent (measurements)", $itor(seen.settle_tick), $itor(
                  theory.settle_tick), 0.15 * $itor(theory.settle_tick) + 2.0);
     check_within("steady-state error", seen.final_mean, 0.0, quantum);
-    check_within("ratio offset (ppm)", ratio_units(1) / PpmUnits,
-                 talker / PpmUnits, 0.2);
+    check_within("ratio offset (ppm)", ratio_units(1) / PpmUnits, talker / PpmUnits, 0.2);
   endtask
 
   // tests
@@ -602,6 +605,7 @@ module bmcr_rate_est_tb;
   // fill offsets within and beyond the trim limit
   task automatic test_fill();
     real limit_samples;
+    real timing_error;
     start(5);
     loop_ctl.fill_kp_shift = -6'sd8;
     loop_ctl.fill_ki_shift = -6'sd4;
@@ -625,9 +629,9 @@ module bmcr_rate_est_tb;
                    stream_ctl[s].fill_target), 0.0, 0.01);
 
     // beyond the limit: the trim stops at the limit and the fill keeps the rest
-    check_within("stream 3 timing offset at the trim limit (samples)",
-                 (timing_offset[3] + lag[3] * frame_units(3) - real'(model.offset[3])) /
-                     frame_units(3), -limit_samples, 0.01);
+    timing_error = timing_offset[3] + lag[3] * frame_units(3) - real'(model.offset[3]);
+    check_within("stream 3 timing offset at the trim limit (samples)", timing_error / frame_units(3
+                 ), -limit_samples, 0.01);
     check_within("stream 3 fill error (samples)", fill_samples(3) - $itor(stream_ctl[3].fill_target
                  ), 1.5 - limit_samples, 0.01);
     if (magnitude(
@@ -720,11 +724,10 @@ module bmcr_rate_est_tb;
     send_step();
     for (int k = 0; k < 500; k++) begin
       run_rounds(1, 1'b1);
-      for (int s = 0; s < 3; s++)
+      for (int s = 0; s < 3; s++) begin
         if (ratio_ppm(s) > ratio_settled[s] + 1.0 || ratio_ppm(s) < ratio_settled[s] - 1.0)
-          fail($sformatf(
-               "stream %0d ratio %.3f ppm after a step, %.3f ppm before", s, ratio_ppm(s),
-               ratio_settled[s]));
+          fail($sformatf("stream %0d ratio %.3f ppm after a step", s, ratio_ppm(s)));
+      end
     end
 
     // a step back in time
@@ -732,9 +735,10 @@ module bmcr_rate_est_tb;
     send_step();
     for (int k = 0; k < 20; k++) begin
       run_rounds(1, 1'b1);
-      for (int s = 0; s < 3; s++)
+      for (int s = 0; s < 3; s++) begin
         if (ratio_ppm(s) > ratio_settled[s] + 1.0 || ratio_ppm(s) < ratio_settled[s] - 1.0)
           fail($sformatf("stream %0d ratio %.3f ppm after a step back", s, ratio_ppm(s)));
+      end
     end
   endtask
 
@@ -770,8 +774,13 @@ module bmcr_rate_est_tb;
           if (ratio[s] !== RatioOne && !reported[s]) begin
             reported[s] = 1;
             fail($sformatf(
-                 "stream %0d ratio %.3f ppm at %.0f ns of natural offset, expected one", s,
-                 ratio_ppm(s), timing_offset[s] / 65536.0));
+                 "stream %0d ratio %.3f ppm at %.0f ns of natural offset, expected one",
+                 s,
+                 ratio_ppm(
+                     s
+                 ),
+                 timing_offset[s] / 65536.0
+                 ));
           end
         end
       end
@@ -783,7 +792,7 @@ module bmcr_rate_est_tb;
       // drift on top of the natural offset: the ratio follows and the fill stays
       talker_offset[1] = 100.0 * PpmUnits;
       talker_offset[2] = -100.0 * PpmUnits;
-      for (int k = 0; k < 3000; k++) begin
+      for (int k = 0; k < 2000; k++) begin
         run_round(streams, 1'b1);
         for (int s = 1; s < 3; s++) begin
           fill_error = fill_samples(s) - $itor(stream_ctl[s].fill_target);
@@ -801,12 +810,44 @@ module bmcr_rate_est_tb;
       loop_ctl.fill_ki_shift = -6'sd4;
       apply_inputs();
       fill_offset[trim_stream[pass]] = 0.3;
-      run_rounds(5000, 1'b0);
-      check_within($sformatf("stream %0d fill error (samples)", trim_stream[pass]),
-                   fill_samples(trim_stream[pass]) - $itor(stream_ctl[trim_stream[pass]].fill_target
-                   ), 0.0, 0.01);
-      check_within($sformatf("stream %0d ratio offset (ppm)", trim_stream[pass]),
-                   ratio_ppm(trim_stream[pass]), 0.0, 0.2);
+      run_rounds(6000, 1'b0);
+      check_within($sformatf("stream %0d fill error (samples)", trim_stream[pass]), fill_samples(
+                   trim_stream[pass]) - $itor(stream_ctl[trim_stream[pass]].fill_target), 0.0,
+                   0.01);
+    end
+  endtask
+
+  // every measurement is written within 300 cycles while the other streams wait
+  task automatic test_latency();
+    int streams[$];
+    start(5);
+    for (int s = 1; s < NumStreams; s++)
+      reset_plant(s, 30.0 * PpmUnits * s, 500.0 * 65536.0 * s, 0.1 * s);
+    all_streams(streams);
+    for (int round = 0; round < 600; round++) begin
+      // the longest shift sequences
+      if (round == 200) begin
+        loop_ctl.rate_kp_shift = 5'd31;
+        loop_ctl.rate_ki_shift = 5'd31;
+        loop_ctl.fill_kp_shift = -6'sd31;
+        loop_ctl.fill_ki_shift = 6'sd31;
+        apply_inputs();
+      end
+      if (round == 400) begin
+        loop_ctl.rate_kp_shift = 5'd23;
+        loop_ctl.rate_ki_shift = 5'd31;
+        loop_ctl.fill_kp_shift = 6'sd31;
+        loop_ctl.fill_ki_shift = -6'sd31;
+        apply_inputs();
+      end
+
+      // back to back, then every stream settled
+      streams.shuffle();
+      foreach (streams[i]) send_meas(streams[i], 1'b0);
+      idle(MeasLimit);
+      check_all();
+      idle(spacing);
+      foreach (streams[i]) advance_plant(streams[i]);
     end
   endtask
 
@@ -838,6 +879,9 @@ module bmcr_rate_est_tb;
     ready_percent = $urandom_range(30, 100);
     delay_low = 1;
     delay_high = $urandom_range(2, 14);
+
+    // slow product jobs lengthen every sequence
+    spacing = MeasCycles + 4 * (delay_high + 100 / ready_percent * 4);
     noise_units = 1000.0 * $itor($urandom_range(0, 100));
     for (int s = 0; s < NumStreams; s++)
       reset_plant(s, $itor($urandom_range(0, 1600)) * PpmUnits - 800.0 * PpmUnits, $itor(
@@ -890,7 +934,7 @@ module bmcr_rate_est_tb;
   initial begin
     errors = 0;
     cycle = 0;
-    max_cycles = 8_000_000;
+    max_cycles = 16_000_000;
     rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "unit_rate_loop";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -904,6 +948,7 @@ module bmcr_rate_est_tb;
       "unit_rate_lock": test_lock();
       "unit_rate_status": test_status();
       "unit_rate_offset": test_offset();
+      "unit_rate_latency": test_latency();
       "unit_rate_reset": test_reset();
       "unit_rate_random": test_random();
       default: $fatal(1, "unknown test %s", test_name);

@@ -12,6 +12,7 @@ module bmcr_servo_tb;
   localparam int unsigned TickCycles = 96;
   localparam int unsigned SettleCycles = 24;
   localparam int unsigned MeasOffset = 40;
+  localparam int unsigned MeasLimit = 8;
 
   // E moves by PhaseGain per unit of Y and tick: 125,000 ns x 2^16 / 2^32
   localparam real PhaseGain = 125000.0 * 65536.0 / 4294967296.0;
@@ -251,7 +252,20 @@ module bmcr_servo_tb;
     @(negedge clk);
     ref_meas_valid = 1'b0;
     ref_meas = bmcr_meas_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
-    idle(SettleCycles);
+
+    // taken within 8 cycles
+    idle(MeasLimit);
+    if (global_ctl.enable && (longint'(phase_error) != model.phase_error
+                              || realign_pulses != model.realigns))
+      fail($sformatf(
+           "measurement not taken within %0d cycles: phase_error_o %0d, expected %0d, %0d realign_o pulses, expected %0d",
+           MeasLimit,
+           phase_error,
+           model.phase_error,
+           realign_pulses,
+           model.realigns
+           ));
+    idle(SettleCycles - MeasLimit);
   endtask
 
   task automatic send_step();
@@ -503,8 +517,8 @@ module bmcr_servo_tb;
     loop_response("frequency step of -100 ppm", 0.0, 100.0 * PpmUnits, 0.0, 1, 8, 15, 2400);
 
     // after lock a 100 ppm step stays inside 100 ns at the reset tracking gains
-    loop_response("frequency step of 100 ppm, tracking gains", 0.0, -100.0 * PpmUnits, 0.0, 1, 4,
-                  9, 800);
+    loop_response("frequency step of 100 ppm, tracking gains", 0.0, -100.0 * PpmUnits, 0.0, 1, 4, 9,
+                  800);
     peak = 0.0;
     foreach (record_phase[k]) begin
       if (record_phase[k] > peak) peak = record_phase[k];
@@ -635,14 +649,35 @@ module bmcr_servo_tb;
         if (lock_tick == 0 || lock_tick > TargetTicks)
           fail($sformatf(
                "lock from %.0f ns at %.0f ppm took %0d ticks (0 = none in %0d), beyond 20 ms",
-               start_phase / 65536.0, offset / PpmUnits, lock_tick, 4 * TargetTicks));
+               start_phase / 65536.0,
+               offset / PpmUnits,
+               lock_tick,
+               4 * TargetTicks
+               ));
         lock_ticks.push_back(lock_tick);
+
+        // after lock every sample leaves within 100 ns
+        for (int k = 0; k < 80 && lock_tick != 0; k++) begin
+          run_ticks(1);
+          if (magnitude(model.phase_error) > 100 * 65536 || locked !== 1'b1) begin
+            fail($sformatf(
+                 "phase error %.1f ns, locked_o %b, %0d ticks after lock",
+                 $itor(
+                     model.phase_error
+                 ) / 65536.0,
+                 locked,
+                 k + 1
+                 ));
+            break;
+          end
+        end
       end
     end
     lock_ticks.sort();
-    $display("%s: lock after %0d to %0d ticks, median %0d, from 100 ppm over %0d starts, %.2f ms worst, target %0d ticks (20 ms)",
-             test_name, lock_ticks[0], lock_ticks[$], lock_ticks[lock_ticks.size() / 2],
-             lock_ticks.size(), $itor(lock_ticks[$]) * 0.125, TargetTicks);
+    $display(
+        "%s: lock after %0d to %0d ticks, median %0d, from 100 ppm over %0d starts, %.2f ms worst, target %0d ticks (20 ms)",
+        test_name, lock_ticks[0], lock_ticks[$], lock_ticks[lock_ticks.size()/2],
+        lock_ticks.size(), $itor(lock_ticks[$]) * 0.125, TargetTicks);
   endtask
 
   task automatic holdover_run(int unsigned ticks_limit);
