@@ -47,7 +47,7 @@ package bmcr_model_pkg;
   localparam logic [ApbAddrW-1:0] OffsetDiscontCount = 12'h38;
   localparam logic [ApbAddrW-1:0] OffsetEvents = 12'h3C;
 
-  // servo and loop registers, stored but without a stated reset value
+  // servo and loop registers and their reset values
   localparam logic [ApbAddrW-1:0] LoopAddrs[11] = '{
       AddrServoAcq,
       AddrServoTrk,
@@ -61,10 +61,22 @@ package bmcr_model_pkg;
       AddrFillShifts,
       AddrFillLimit
   };
+  localparam logic [31:0] LoopResets[11] = '{
+      32'h0000_0502,
+      32'h0000_0904,
+      32'd3_276_800,
+      32'd32_768_000,
+      32'd16,
+      32'd80,
+      32'd4_294_967,
+      32'd0,
+      32'h0000_0D06,
+      32'h0000_3E00,
+      32'd655_360_000
+  };
 
   // fixed values
   localparam logic [31:0] IdReset = 32'h424D_4352;
-  localparam logic [31:0] FreqLimitReset = 32'd4_294_967;
   localparam int unsigned CommitCheckCycles = 80;
   localparam int unsigned TsQueueDepth = 32;
   localparam int unsigned MarginFrames = 64;
@@ -87,6 +99,10 @@ package bmcr_model_pkg;
 
   // events that the ingress decides on its own
   localparam logic [EventW-1:0] IngressEventMask = 10'h01F;
+
+  // events of the playout, and the rate loop's lock, left to timing
+  localparam logic [EventW-1:0] PlayoutEventMask = 10'h0E0;
+  localparam logic [EventW-1:0] LockEventMask = 10'h100;
 
   typedef enum int {
     RegAbsent,
@@ -286,7 +302,7 @@ package bmcr_model_pkg;
     logic [CoefWordW-1:0] coef_table[CoefTableWords];
     bit coef_written[CoefTableWords];
     bit [31:0] loop_regs[bit [ApbAddrW-1:0]];
-    bit [31:0] loop_known[bit [ApbAddrW-1:0]];
+    bit loops_ran;
 
     // stream registers
     stream_config_t shadow[NumStreams];
@@ -297,6 +313,8 @@ package bmcr_model_pkg;
     bit [31:0] missing_count[NumStreams];
     bit [31:0] discont_count[NumStreams];
     bit commit_refused[NumStreams];
+    bit played[NumStreams];
+    bit resampled[NumStreams];
 
     bmcr_model_stream streams[NumStreams];
 
@@ -316,18 +334,8 @@ package bmcr_model_pkg;
       coef_read_hi = '0;
       coef_read_hi_known = 0;
       loop_regs.delete();
-      loop_known.delete();
-      foreach (LoopAddrs[i]) begin
-        reg_access_e access;
-        bit [31:0] mask;
-        int stream;
-        bit [ApbAddrW-1:0] offset;
-        decode(LoopAddrs[i], access, mask, stream, offset);
-        loop_regs[LoopAddrs[i]]  = '0;
-        loop_known[LoopAddrs[i]] = ~mask;
-      end
-      loop_regs[AddrFreqLimit]  = FreqLimitReset;
-      loop_known[AddrFreqLimit] = '1;
+      foreach (LoopAddrs[i]) loop_regs[LoopAddrs[i]] = LoopResets[i];
+      loops_ran = 0;
       for (int s = 0; s < NumStreams; s++) begin
         shadow[s] = '{default: 0};
         active_cfg[s] = '{default: 0};
@@ -337,6 +345,8 @@ package bmcr_model_pkg;
         missing_count[s] = '0;
         discont_count[s] = '0;
         commit_refused[s] = 0;
+        played[s] = 0;
+        resampled[s] = 0;
         streams[s].restart();
         streams[s].channels = 0;
         streams[s].depth = 0;
@@ -502,11 +512,36 @@ package bmcr_model_pkg;
       return level;
     endfunction
 
-    // irq_o is predicted unless a scheduler event is enabled and could decide it
+    // a stream resampled now, whose rate loop runs
+    function bit resampled_now(int unsigned stream);
+      return ctrl_enable && active_cfg[stream].enable && stream != ref_active;
+    endfunction
+
+    // playout events of a stream that has played, and lock changes of one that was resampled,
+    // depend on timing and are not predicted
+    function bit [EventW-1:0] events_known(int unsigned stream);
+      bit [EventW-1:0] known;
+      known = '1;
+      if (played[stream]) known &= ~PlayoutEventMask;
+      if (resampled[stream]) known &= ~LockEventMask;
+      return known;
+    endfunction
+
+    // streams that may play after an enable or a commit
+    function void note_enabled();
+      for (int s = 0; s < NumStreams; s++) begin
+        if (!ctrl_enable || !active_cfg[s].enable) continue;
+        played[s] = 1;
+        if (s != ref_active) resampled[s] = 1;
+      end
+    endfunction
+
+    // irq_o is predicted unless an enabled status bit is left to timing
     function bit irq_known();
       if (irq()) return 1;
+      if (irq_enable[0] && loops_ran) return 0;
       for (int s = 0; s < NumStreams; s++) begin
-        if (|(event_enable[s] & ~IngressEventMask & ~10'(1 << EventCommitError))) return 0;
+        if (|(event_enable[s] & ~events_known(s))) return 0;
       end
       return 1;
     endfunction
@@ -539,7 +574,7 @@ package bmcr_model_pkg;
           OffsetEventEnable: data = 32'(event_enable[stream]);
           OffsetEvents: begin
             data  = 32'(events[stream]);
-            known = ~32'(10'h0E0);
+            known = ~32'(~events_known(stream));
           end
           OffsetLateCount: data = late_count[stream];
           OffsetMissingCount: data = missing_count[stream];
@@ -548,10 +583,15 @@ package bmcr_model_pkg;
             data  = '0;
             known = ~32'h0000_0007;
             if (!ctrl_enable || !active_cfg[stream].enable) known = 32'hFFFF_FFFF;
+            if (resampled_now(stream)) known[4] = 0;
           end
           OffsetFill: begin
             data  = '0;
-            known = '0;
+            known = played[stream] ? '0 : '1;
+          end
+          OffsetRatio, OffsetPhaseError: begin
+            data  = '0;
+            known = resampled_now(stream) ? '0 : '1;
           end
           default: data = '0;
         endcase
@@ -561,14 +601,14 @@ package bmcr_model_pkg;
         AddrId: data = IdReset;
         AddrCtrl: data = {26'd0, ref_shadow, 3'd0, ctrl_enable};
         AddrStatus: begin
-          data  = {26'd0, ref_active, 3'd0, ctrl_enable};
-          known = ~32'h0000_000E;
+          data = {26'd0, ref_active, 3'd0, ctrl_enable};
+          if (loops_ran) known = ~32'h0000_000E;
         end
         AddrIrqStatus: begin
           data = {24'd0, irq_streams(), 2'd0, irq_global};
+          if (loops_ran && !irq_global[0]) known[0] = 0;
           for (int s = 0; s < NumStreams; s++) begin
-            if (!data[4+s] && |(event_enable[s] & ~IngressEventMask & ~32'(1 << EventCommitError)))
-              known[4+s] = 0;
+            if (!data[4+s] && |(event_enable[s] & ~events_known(s))) known[4+s] = 0;
           end
         end
         AddrIrqEnable: data = 32'(irq_enable);
@@ -581,12 +621,12 @@ package bmcr_model_pkg;
           data = 32'(coef_read_hi);
           if (!coef_read_hi_known) known = '0;
         end
-        AddrServoFreq, AddrServoPhaseError: data = '0;
+        AddrServoFreq, AddrServoPhaseError: begin
+          data  = '0;
+          known = loops_ran ? '0 : '1;
+        end
         default: begin
-          if (loop_regs.exists(addr)) begin
-            data  = loop_regs[addr];
-            known = loop_known[addr];
-          end
+          if (loop_regs.exists(addr)) data = loop_regs[addr];
         end
       endcase
     endfunction
@@ -610,8 +650,6 @@ package bmcr_model_pkg;
       bit [ApbAddrW-1:0] offset;
       bit [31:0] old_value;
       bit [31:0] new_value;
-      bit known_unused;
-      bit err_unused;
       decode(addr, access, mask, stream, offset);
       lanes = strobe_mask(strb);
       if (access == RegAbsent || access == RegRo) return 1;
@@ -650,7 +688,9 @@ package bmcr_model_pkg;
           if (!old_enable && ctrl_enable) begin
             for (int s = 0; s < NumStreams; s++) commit_stream(s);
             ref_active = ref_shadow;
+            loops_ran  = 1;
           end
+          note_enabled();
           if (old_enable && !ctrl_enable) begin
             for (int s = 0; s < NumStreams; s++) streams[s].restart();
           end
@@ -659,6 +699,7 @@ package bmcr_model_pkg;
           if (lanes[0] && ctrl_enable) begin
             for (int s = 0; s < NumStreams; s++) if (wdata[s]) commit_stream(s);
             if (wdata[4]) ref_active = ref_shadow;
+            note_enabled();
           end
         end
         AddrIrqStatus:  irq_global &= ~(wdata[1:0] & lanes[1:0]);
@@ -673,7 +714,6 @@ package bmcr_model_pkg;
         default: begin
           if (loop_regs.exists(addr)) begin
             loop_regs[addr] = (loop_regs[addr] & ~lanes) | (wdata & lanes & mask);
-            loop_known[addr] |= lanes;
           end
         end
       endcase
@@ -733,7 +773,6 @@ package bmcr_model_pkg;
       stream_config_t cfg;
       int d;
       int unsigned frames;
-      bit [IndexW-1:0] tail;
       st = streams[stream];
       cfg = active_cfg[stream];
       result = '{
@@ -782,7 +821,7 @@ package bmcr_model_pkg;
         end
       end
 
-      // restart and tail
+      // restart
       if (result.action == PktStart || result.action == PktResync) begin
         st.anchor(first_index);
         st.gap_history_start.delete();
@@ -791,10 +830,11 @@ package bmcr_model_pkg;
         st.depth = cfg.depth;
         play.valid = 0;
       end
-      tail = play.valid ? play.tail : st.first_valid;
 
-      // first beat overrun test
-      if (result.action != PktDrop && index_diff(first_index, tail) >= int'(cfg.depth)) begin
+      // first beat overrun test, made only while the stream plays
+      if (play.valid && result.action != PktDrop && index_diff(
+              first_index, play.tail
+          ) >= int'(cfg.depth)) begin
         result.events[EventOverrun] = 1;
         result.action = PktDrop;
       end
@@ -825,7 +865,7 @@ package bmcr_model_pkg;
           logic [SampleW-1:0] frame [];
           bit   [ IndexW-1:0] index;
           index = first_index + k;
-          if (index_diff(index, tail) >= int'(cfg.depth)) begin
+          if (play.valid && index_diff(index, play.tail) >= int'(cfg.depth)) begin
             result.events[EventOverrun] = 1;
             result.cut = 1;
             break;

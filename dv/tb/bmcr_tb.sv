@@ -202,6 +202,9 @@ module bmcr_tb;
     end
   end
 
+  // edges before a bit-clock reset say nothing about the frames after it
+  always @(negedge bclk_rst_n) wclk_rise_settled = 1'b0;
+
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
       if ($isunknown(synth_freq_valid)) fail("synth_freq_valid_o is unknown out of reset");
@@ -303,6 +306,21 @@ module bmcr_tb;
     if (frames > 0) talker_newest[s] = packet.first_index + IndexW'(frames) - 1;
   endfunction
 
+  function automatic bmcr_packet packet_copy(bmcr_packet packet);
+    bmcr_packet copy;
+    copy = new();
+    copy.stream = packet.stream;
+    copy.tuser_stream = packet.tuser_stream;
+    copy.first_index = packet.first_index;
+    copy.pres_ns = packet.pres_ns;
+    copy.frames = packet.frames;
+    copy.channels = packet.channels;
+    copy.first_frame = packet.first_frame;
+    copy.beats = packet.beats;
+    copy.first_beat_time = packet.first_beat_time;
+    return copy;
+  endfunction
+
   task automatic talker_run(int unsigned s, realtime start);
     bmcr_rng source;
     real frame_ns;
@@ -344,7 +362,8 @@ module bmcr_tb;
             frames = 0;
           end
           FaultRepeat: begin
-            talker_queue[s].push_back(packet);
+            // the copy keeps its own first-beat time
+            talker_queue[s].push_back(packet_copy(packet));
             talker_packets[s]++;
           end
           FaultTruncate: begin
@@ -1098,7 +1117,8 @@ module bmcr_tb;
 
   task automatic expect_clean(string what);
     for (int unsigned s = 0; s < NumStreams; s++) begin
-      expect_events(s, '0, EventsAll, what);
+      // a loop that locks raises LOCK_CHANGE in a clean run
+      expect_events(s, '0, EventsAll & ~(32'd1 << EvLockChange), what);
       apb_expect(stream_reg(s, RegLateCount), '0, '1, $sformatf("stream %0d LATE_COUNT %s", s, what
                  ));
       apb_expect(stream_reg(s, RegMissingCount), '0, '1, $sformatf(
@@ -1181,6 +1201,7 @@ module bmcr_tb;
   `include "dv/tests/bmcr_tests_path.svh"
   `include "dv/tests/bmcr_tests_errors.svh"
   `include "dv/tests/bmcr_tests_timing.svh"
+  `include "dv/tests/bmcr_tests_mutants.svh"
 
   task automatic run_test(string name);
     bit found;
@@ -1195,6 +1216,7 @@ module bmcr_tb;
     endcase
     if (!found) tests_errors_run(name, found);
     if (!found) tests_timing_run(name, found);
+    if (!found) tests_mutants_run(name, found);
     if (!found) $fatal(1, "unknown test %s", name);
   endtask
 

@@ -129,7 +129,7 @@ package bmcr_tb_pkg;
 
   function automatic logic [LocalTimeW-1:0] local_add_ns(logic [LocalTimeW-1:0] base, real ns);
     logic signed [LocalTimeW-1:0] offset;
-    offset = LocalTimeW'($rtoi(ns * 65536.0));
+    offset = LocalTimeW'(longint'(ns * 65536.0));
     return base + offset;
   endfunction
 

@@ -3,7 +3,6 @@
 localparam int unsigned ErrorsFullLevelFrames = 26;
 localparam int unsigned ErrorsLongRamp = 22;
 localparam real ErrorsFrameNs = 1.0e9 / 48_000.0;
-localparam logic [31:0] ErrorsPredictedEvents = 32'h31F;
 
 bmcr_model_pkg::bmcr_model errors_model = new();
 int unsigned errors_fed;
@@ -23,7 +22,8 @@ function automatic bit errors_before_anchor(int unsigned s, logic [IndexW-1:0] i
   return distance < 0;
 endfunction
 
-// playout position that the ingress sees, estimated from the codec output
+// playout position that the ingress sees, estimated from the codec output: while frame F
+// plays, group F + 1 has been produced and the read index has moved on to F + 2
 function automatic bmcr_model_pkg::play_view_t errors_play_view(int unsigned s);
   bmcr_model_pkg::play_view_t view;
   bmcr_codec_frame frame;
@@ -43,7 +43,7 @@ function automatic bmcr_model_pkg::play_view_t errors_play_view(int unsigned s);
       index = errors_lookup[s][frame.sample(0)];
       if (errors_before_anchor(s, index)) return view;
       view.valid = 1;
-      view.horizon = index + IndexW'(back) + 1;
+      view.horizon = index + IndexW'(back) + 2;
       view.tail = view.horizon - IndexW'(HistoryTaps);
       return view;
     end
@@ -57,7 +57,7 @@ function automatic bmcr_model_pkg::play_view_t errors_play_view(int unsigned s);
     if (history_has(s, index) && history_due[s][index%HistoryDepth] <= now + 64'd21_000) begin
       if (errors_before_anchor(s, index)) return view;
       view.valid = 1;
-      view.horizon = index + 2;
+      view.horizon = index + 1;
       view.tail = view.horizon - IndexW'(HistoryTaps);
       return view;
     end
@@ -165,49 +165,54 @@ task automatic errors_read(logic [ApbAddrW-1:0] addr, string what);
         ));
   end
   errors_model.read_effect(addr);
+  if (errors_model.irq_known()) begin
+    check(irq === errors_model.irq(), $sformatf(
+          "irq_o %b after reading 0x%03h %s, model %b", irq, addr, what, errors_model.irq()));
+  end
 endtask
 
-// counters and the EVENTS bits that the ingress decides
-task automatic errors_expect_ingress(string what, logic [31:0] mask = ErrorsPredictedEvents);
+// counters and the EVENTS bits that the model predicts for one stream, returning the mismatches
+task automatic errors_compare_stream(int unsigned s, string what, logic [31:0] mask,
+                                     output int unsigned mismatches);
   logic [31:0] data;
-  for (int unsigned s = 0; s < NumStreams; s++) begin
-    apb_read(stream_reg(s, RegEvents), data);
-    check((data & mask) == (32'(errors_model.events[s]) & mask), $sformatf(
-          "%s: stream %0d EVENTS 0x%03h, model 0x%03h under mask 0x%03h",
+  logic [31:0] expected;
+  mismatches = 0;
+  mask = mask & 32'(errors_model.events_known(s));
+  apb_read(stream_reg(s, RegEvents), data);
+  if ((data & mask) != (32'(errors_model.events[s]) & mask)) mismatches++;
+  check((data & mask) == (32'(errors_model.events[s]) & mask), $sformatf(
+        "%s: stream %0d EVENTS 0x%03h, model 0x%03h under mask 0x%03h",
+        what,
+        s,
+        data,
+        errors_model.events[s],
+        mask
+        ));
+
+  // a counter is compared where its EVENTS bit is
+  for (int unsigned e = EvLate; e <= EvDiscont; e++) begin
+    if (!mask[e]) continue;
+    case (e)
+      EvLate: expected = errors_model.late_count[s];
+      EvMissing: expected = errors_model.missing_count[s];
+      default: expected = errors_model.discont_count[s];
+    endcase
+    apb_read(stream_reg(s, RegLateCount + ApbAddrW'(4 * e)), data);
+    if (data != expected) mismatches++;
+    check(data == expected, $sformatf(
+          "%s: stream %0d %s %0d, model %0d",
           what,
           s,
+          e == EvLate ? "LATE_COUNT" : e == EvMissing ? "MISSING_COUNT" : "DISCONT_COUNT",
           data,
-          errors_model.events[s],
-          mask
+          expected
           ));
-
-    // a counter is compared where its EVENTS bit is
-    if (mask[EvLate]) begin
-      apb_read(stream_reg(s, RegLateCount), data);
-      check(data == errors_model.late_count[s], $sformatf(
-            "%s: stream %0d LATE_COUNT %0d, model %0d", what, s, data, errors_model.late_count[s]));
-    end
-    if (mask[EvMissing]) begin
-      apb_read(stream_reg(s, RegMissingCount), data);
-      check(data == errors_model.missing_count[s], $sformatf(
-            "%s: stream %0d MISSING_COUNT %0d, model %0d",
-            what,
-            s,
-            data,
-            errors_model.missing_count[s]
-            ));
-    end
-    if (mask[EvDiscont]) begin
-      apb_read(stream_reg(s, RegDiscontCount), data);
-      check(data == errors_model.discont_count[s], $sformatf(
-            "%s: stream %0d DISCONT_COUNT %0d, model %0d",
-            what,
-            s,
-            data,
-            errors_model.discont_count[s]
-            ));
-    end
   end
+endtask
+
+task automatic errors_expect_ingress(string what, logic [31:0] mask = EventsAll);
+  int unsigned mismatches;
+  for (int unsigned s = 0; s < NumStreams; s++) errors_compare_stream(s, what, mask, mismatches);
 endtask
 
 task automatic errors_clear_all();
@@ -630,13 +635,54 @@ task automatic test_malformed();
   stop_talkers();
 endtask
 
-// overrun: a packet crossing the tail while the stream aligns is cut, the next one dropped
+// the reference index whose due time lies frames ahead of local time, sent from then on
+task automatic errors_send_in_time(logic [IndexW-1:0] start, logic [63:0] base_ns,
+                                   inout int unsigned sent, input int unsigned stop_at,
+                                   input int unsigned lead_frames);
+  logic [63:0] now;
+  while (sent < stop_at) begin
+    now = local_ns_now();
+    if (now + 64'($rtoi(
+            real'(lead_frames) * ErrorsFrameNs
+        )) >= base_ns + 64'(stream_cfg[0].latency_ns) + 64'($rtoi(
+            real'(sent) * ErrorsFrameNs
+        ))) begin
+      errors_send(errors_packet(
+                  0, start + sent, 6, 2, base_ns + 64'($rtoi(real'(sent) * ErrorsFrameNs))));
+      sent += 6;
+    end else begin
+      wait_us(20.0);
+    end
+  end
+endtask
+
+// the codec frame that played an index at full level, or the log size when none did
+function automatic int unsigned errors_frame_of(int unsigned p, logic [IndexW-1:0] index);
+  for (int unsigned j = 0; j < codec_log[p].size(); j++) begin
+    if (errors_lookup[p].exists(
+            codec_log[p][j].sample(0)
+        ) && errors_lookup[p][codec_log[p][j].sample(
+            0
+        )] == index)
+      return j;
+  end
+  return codec_log[p].size();
+endfunction
+
+// overrun: while the stream aligns the newest audio overwrites the oldest with no event, and
+// the overwritten indices play as zero; while it plays, a packet crossing the tail is cut at
+// the first offending frame and one starting there is dropped whole
 task automatic test_overrun();
   logic [IndexW-1:0] start;
+  logic [IndexW-1:0] cut;
   logic [63:0] base_ns;
-  logic [63:0] now;
+  bmcr_model_pkg::play_view_t view;
   int unsigned sent;
-  watchdog_cycles = 64'd3_000_000;
+  int unsigned frames;
+  int unsigned first;
+  int unsigned last;
+  logic [31:0] fill;
+  watchdog_cycles = 64'd4_000_000;
   stream_cfg[0] = stream_on(2, Rate48k, 0, 100, 0, 30, 250_000);
   port_mode[0] = PortUnchecked;
   for (int unsigned s = 1; s < NumStreams; s++) port_mode[s] = PortSilent;
@@ -644,41 +690,103 @@ task automatic test_overrun();
   errors_bringup(0);
   errors_feed_start();
   start   = 32'(rng.next());
-  base_ns = local_ns_now() + 64'd600_000;
+  base_ns = local_ns_now() + 64'd100_000;
 
-  // four packets at once: 100 frames fit, the fourth is cut at frame 100
-  for (int unsigned p = 0; p < 4; p++) begin
+  // five packets at once: 150 frames in a ring of 100, the first 50 overwritten
+  for (int unsigned p = 0; p < 5; p++) begin
     errors_send(errors_packet(
                 0, start + 30 * p, 30, 2, base_ns + 64'($rtoi(real'(30 * p) * ErrorsFrameNs))));
   end
-  errors_send(errors_packet(0, start + 100, 30, 2, base_ns + 64'($rtoi(100.0 * ErrorsFrameNs))));
-  check(errors_model.streams[0].commit_index == start + 100, "model: cut not at frame 100");
-  errors_expect_ingress("after overrun");
-  wait_us(200.0);
+  check(
+      errors_model.streams[0].commit_index == start + 150 &&
+            errors_model.streams[0].first_valid == start + 50,
+      "model: the aligning stream does not keep the newest 100 frames");
+  errors_expect_ingress("after overwriting while aligning");
+  wait_us(150.0);
   errors_expect_state(0, StAligning, "while the timestamps lie ahead");
 
-  // once it plays, send on in time from index 100
-  sent = 100;
-  while (sent < 160) begin
-    now = local_ns_now();
-    if (now >= base_ns + 64'd250_000 + 64'($rtoi(real'(sent - 25) * ErrorsFrameNs))) begin
-      errors_send(errors_packet(
-                  0,
-                  start + sent,
-                  sent == 100 ? 30 : 6,
-                  2,
-                  base_ns + 64'($rtoi(
-                      real'(sent) * ErrorsFrameNs))
-                  ));
-      sent += sent == 100 ? 30 : 6;
-    end else begin
-      wait_us(20.0);
+  // the overwritten indices play as zero and the rest at full level
+  wait_us(200.0 + 150.0 * ErrorsFrameNs / 1000.0);
+  first = 0;
+  for (int unsigned j = 0; j < codec_log[0].size(); j++) begin
+    if (!errors_frame_silent(codec_log[0][j])) begin
+      first = j;
+      break;
     end
   end
+  check(errors_lookup[0].exists(codec_log[0][first].sample(0)
+        ) && errors_lookup[0][codec_log[0][first].sample(0)] == start + 50, $sformatf(
+        "overrun: the first audible frame plays 0x%06h, not index %0d at full level",
+        codec_log[0][first].sample(
+            0
+        ),
+        start + 50
+        ));
+  last = errors_frame_of(0, start + 149);
+  check(last < codec_log[0].size(), "overrun: index 149 of the aligned packets never played");
+  if (last < codec_log[0].size()) begin
+    check(errors_check_playout(0, 0, last + 1, 1'b0, 1'b0, 1'b0, "overrun while aligning") == 1,
+          "overrun: the reference does not play the kept frames as one run");
+  end
+
+  // a resynchronization far ahead, then in time until it plays
+  start   = start + 5000;
+  base_ns = local_ns_now() + 64'd100_000;
+  first   = codec_log[0].size();
+  errors_clear_all();
+  sent = 0;
+  errors_send_in_time(start, base_ns, sent, 6, 25);
+  check(errors_model.discont_count[0] == 1, "model: the jump ahead is no resynchronization");
+  errors_expect_ingress("after the resynchronization");
+  errors_clear_all();
+  errors_send_in_time(start, base_ns, sent, 90, 25);
+  errors_expect_state(0, StPlaying, "before the overrun");
+  errors_expect_ingress("before the overrun");
+
+  // in the middle of a word-clock period the tail stands still, so the cut frame is known
+  @(posedge wclk);
+  wait_us(8.0);
+  view = errors_play_view(0);
+  check(view.valid, "overrun: the estimate of the playout is not valid while it plays");
+  apb_read(stream_reg(0, RegFill), fill);
+  note($sformatf(
+       "overrun: FILL %0.2f puts the read position at %0d",
+       real'($signed(
+           fill
+       )) / 65536.0,
+       sent - 32'(fill >>> 16)
+       ));
+  cut = view.tail + IndexW'(stream_cfg[0].depth);
+  frames = 20 + 32'(bmcr_model_pkg::index_diff(cut, start + sent));
+  note($sformatf(
+       "overrun: tail %0d, packet %0d of %0d frames is cut at %0d",
+       view.tail - start,
+       sent,
+       frames,
+       cut - start
+       ));
+  errors_send(errors_packet(
+              0, start + sent, frames, 2, base_ns + 64'($rtoi(real'(sent) * ErrorsFrameNs))));
+  errors_send(errors_packet(0, cut, 6, 2, base_ns + 64'($rtoi(real'(cut - start) * ErrorsFrameNs))
+              ));
+  check(errors_model.streams[0].commit_index == cut,
+        "model: the packet crossing the tail is not cut at the tail plus D");
+  check(errors_model.events[0][bmcr_model_pkg::EventOverrun],
+        "model: no OVERRUN for the packet crossing the tail");
+  // a cut one frame late shows as DISCONT for the packet at the cut, one frame early as MISSING
+  errors_expect_ingress("after the overrun while playing");
+  errors_clear_all();
+
+  // the talker goes on after its cut packet, so the ring takes a gap up to it
+  sent += frames;
+  errors_send_in_time(start, base_ns, sent, sent + 60, 25);
+  check(errors_model.missing_count[0] == 1, "model: no gap after the cut packet");
   wait_us(200.0);
-  errors_expect_ingress("at the end", ErrorsPredictedEvents & ~32'h020);
-  check(errors_check_playout(0, 0, codec_log[0].size() - 30, 1'b1, 1'b0, 1'b0, "overrun") == 1,
-        "overrun: the reference does not play one unbroken run");
+  errors_expect_ingress("at the end");
+  errors_expect_state(0, StPlaying, "at the end");
+  check(errors_check_playout(
+        0, first, codec_log[0].size() - 30, 1'b1, 1'b0, 1'b0, "overrun while playing") == 1,
+        "overrun: the reference does not play one unbroken run after the cut");
 endtask
 
 // timestamp_full: one-frame packets with more than 32 in flight; every sample still plays
@@ -961,6 +1069,15 @@ task automatic test_reset_bclk();
   stop_talkers();
 endtask
 
+// a lost group sets PORT_UNDERRUN as well as GROUP_MISSED; the bits are cleared after the note
+task automatic errors_port_events(string what, output logic [31:0] data);
+  apb_read(stream_reg(0, RegEvents), data);
+  note($sformatf("missed_group: EVENTS 0x%03h %s", data, what));
+  check(!data[EvGroupMissed] || data[EvPortUnderrun], $sformatf(
+        "missed_group: EVENTS 0x%03h %s, GROUP_MISSED without PORT_UNDERRUN", data, what));
+  errors_write(stream_reg(0, RegEvents), 32'(1 << EvPortUnderrun | 1 << EvGroupMissed));
+endtask
+
 // missed_group: a word-clock edge left out, a short bit-clock reset pulse and an early edge
 task automatic test_missed_group();
   logic [LocalTimeW-1:0] event_time;
@@ -985,16 +1102,13 @@ task automatic test_missed_group();
   check(errors_check_playout(
         0, first, codec_log[0].size(), 1'b0, 1'b0, 1'b0, "after a stalled word clock") == 1,
         "missed_group: no unbroken run after the stalled word clock");
-  apb_read(stream_reg(0, RegEvents), data);
-  note($sformatf("missed_group: EVENTS 0x%03h after the stalled word clock", data));
-  errors_write(stream_reg(0, RegEvents), EventsAll);
+  errors_port_events("after the stalled word clock", data);
 
   start = codec_log[0].size();
   bclk_reset(2);
   event_time = local_at_now();
 
   // frames restart on the reset's own count until the next word-clock edge realigns them
-  wclk_rise_settled = 1'b0;
   wait_us(1000.0);
   runs = errors_check_playout(0, start, codec_log[0].size(), 1'b0, 1'b1, 1'b0,
                               "around a bit-clock reset pulse", 1'b1, 1'b0);
@@ -1003,9 +1117,7 @@ task automatic test_missed_group();
   check(errors_check_playout(
         0, first, codec_log[0].size(), 1'b0, 1'b0, 1'b0, "after a bit-clock reset pulse") == 1,
         "missed_group: no unbroken run after the bit-clock reset pulse");
-  apb_read(stream_reg(0, RegEvents), data);
-  note($sformatf("missed_group: EVENTS 0x%03h after the bit-clock reset pulse", data));
-  errors_write(stream_reg(0, RegEvents), EventsAll);
+  errors_port_events("after the bit-clock reset pulse", data);
 
   // a second word-clock edge three bit clocks after the first, before the next group can be ready
   @(posedge wclk);
@@ -1040,14 +1152,15 @@ task automatic test_missed_group();
          )
          ));
   end
-  apb_read(stream_reg(0, RegEvents), data);
-  note($sformatf("missed_group: EVENTS 0x%03h after the early word-clock edge", data));
+  errors_port_events("after the early word-clock edge", data);
   check(data[EvPortUnderrun], $sformatf(
         "missed_group: EVENTS 0x%03h, no PORT_UNDERRUN for the group lost at the early edge", data
         ));
-  // a realignment leaves playout invalid, so the tail falls back to the first valid index and
-  // arriving packets may be cut as overrun and leave a gap
-  errors_expect_ingress("after missed groups", ErrorsPredictedEvents & ~32'h012);
+  check(data[EvGroupMissed], $sformatf(
+        "missed_group: EVENTS 0x%03h, no GROUP_MISSED for the group lost at the early edge", data));
+
+  // while the reference aligns again its newest audio overwrites the oldest with no event
+  errors_expect_ingress("after missed groups");
   stop_talkers();
 endtask
 
@@ -1089,6 +1202,7 @@ task automatic test_registers();
   logic [31:0] mask;
   int stream;
   logic [ApbAddrW-1:0] offset;
+  int unsigned seen;
   watchdog_cycles = 64'd3_000_000;
   irq_allowed = 1'b1;
   errors_model.reset();
@@ -1287,6 +1401,277 @@ task automatic test_registers();
   errors_send(errors_packet(0, index + 6, 6, 2, local_ns_now() + 64'd400_000));
   errors_send(errors_packet(0, index + 6, 6, 2, local_ns_now() + 64'd400_000));
   errors_expect_ingress("a duplicate right after a gap");
+
+  // the same pairs with no idle cycle between the packets
+  errors_clear_all();
+  index = errors_model.streams[0].commit_index;
+  errors_send_pair(errors_packet(0, index + 6, 6, 2, local_ns_now() + 64'd400_000), errors_packet(
+                   0, 32'd700, 6, 2, local_ns_now() - 64'd400_000), 0, seen);
+  errors_expect_ingress("a late packet back to back after a gap");
+  errors_clear_all();
+  index = errors_model.streams[0].commit_index;
+  errors_send_pair(errors_packet(0, index + 6, 6, 2, local_ns_now() + 64'd400_000), errors_packet(
+                   0, index + 6, 6, 2, local_ns_now() + 64'd400_000), 0, seen);
+  errors_expect_ingress("a duplicate back to back after a gap");
+endtask
+
+// bus gap between the last beat of one packet and the first beat of the next
+longint unsigned errors_bus_cycle;
+longint unsigned errors_bus_last_end;
+int unsigned errors_bus_gap;
+bit errors_bus_in_packet;
+
+always @(posedge clk) begin
+  errors_bus_cycle++;
+  if (rst_n === 1'b1 && axis_req.tvalid === 1'b1 && axis_rsp.tready === 1'b1) begin
+    if (!errors_bus_in_packet) errors_bus_gap = int'(errors_bus_cycle - errors_bus_last_end - 1);
+    errors_bus_in_packet = axis_req.tlast !== 1'b1;
+    if (axis_req.tlast === 1'b1) errors_bus_last_end = errors_bus_cycle;
+  end
+end
+
+// two packets of stream queue 0 with about the given number of idle cycles between them,
+// returning the gap seen on the bus
+task automatic errors_send_pair(bmcr_packet first, bmcr_packet second, int unsigned spacing,
+                                output int unsigned seen);
+  first.stream  = 0;
+  second.stream = 0;
+  talker_queue[0].push_back(first);
+  if (spacing == 0) begin
+    talker_queue[0].push_back(second);
+  end else begin
+    while (!axis_sent.size() || axis_sent[axis_sent.size()-1] != first) @(posedge clk);
+    repeat (spacing - 1) @(posedge clk);
+    talker_queue[0].push_back(second);
+  end
+  while (!axis_sent.size() || axis_sent[axis_sent.size()-1] != second) @(posedge clk);
+  seen = errors_bus_gap;
+  repeat (8) @(posedge clk);
+endtask
+
+// back_to_back_events: every pair of gap, duplicate, late, malformed, disabled-stream and
+// in-sequence packets, 0 to 40 idle cycles apart, with every EVENTS bit and counter checked
+localparam int unsigned ErrorsPairKinds = 6;
+
+typedef enum int {
+  PairGap,
+  PairDuplicate,
+  PairLate,
+  PairMalformed,
+  PairDisabled,
+  PairAccept
+} errors_pair_e;
+
+function automatic bmcr_packet errors_pair_packet(errors_pair_e kind,
+                                                  inout logic [IndexW-1:0] next);
+  bmcr_packet packet;
+  logic [63:0] ahead;
+  ahead = local_ns_now() + 64'd10_000_000;
+  case (kind)
+    PairGap: begin
+      packet = errors_packet(0, next + 6, 6, 2, ahead);
+      next   = next + 12;
+    end
+    PairDuplicate: packet = errors_packet(0, next - 6, 6, 2, ahead);
+    PairLate: packet = errors_packet(0, next, 6, 2, local_ns_now() - 64'd400_000);
+    PairMalformed: begin
+      packet = errors_packet(0, next, 6, 2, ahead);
+      void'(packet.beats.pop_back());
+      next = next + 5;
+    end
+    PairDisabled: begin
+      packet = errors_packet(1, next, 6, 2, ahead);
+      packet.stream = 0;
+    end
+    default: begin
+      packet = errors_packet(0, next, 6, 2, ahead);
+      next   = next + 6;
+    end
+  endcase
+  return packet;
+endfunction
+
+task automatic test_back_to_back_events();
+  logic [IndexW-1:0] next;
+  int unsigned seen;
+  int unsigned mismatches;
+  int unsigned bad;
+  int unsigned pairs;
+  int unsigned gap_seen[41];
+  string failed[ErrorsPairKinds][ErrorsPairKinds];
+  errors_pair_e first;
+  errors_pair_e second;
+  bmcr_packet packet_a;
+  bmcr_packet packet_b;
+  watchdog_cycles = 64'd3_000_000;
+
+  // a reference whose timestamps lie far ahead, so it stays aligning and every packet is
+  // decided by the ingress alone
+  stream_cfg[0] = stream_on(2, Rate48k, 0, 100, 0, 30, 250_000);
+  port_mode[0] = PortSilent;
+  for (int unsigned s = 1; s < NumStreams; s++) port_mode[s] = PortSilent;
+  errors_model.reset();
+  errors_bringup(0);
+  errors_feed_start();
+  next = 32'(rng.next());
+  errors_send(errors_packet(0, next, 6, 2, local_ns_now() + 64'd10_000_000));
+  next = next + 6;
+  errors_expect_ingress("start");
+  wait_us(200.0);
+  errors_expect_state(0, StAligning, "with timestamps far ahead");
+
+  pairs = 0;
+  for (int a = 0; a < ErrorsPairKinds; a++) begin
+    for (int b = 0; b < ErrorsPairKinds; b++) begin
+      failed[a][b] = "";
+      for (int unsigned spacing = 0; spacing <= 40; spacing++) begin
+        first  = errors_pair_e'(a);
+        second = errors_pair_e'(b);
+
+        // a resynchronization first, so that no pair comes near the ring depth
+        next   = next + 1000;
+        errors_send(errors_packet(0, next, 6, 2, local_ns_now() + 64'd10_000_000));
+        next = next + 6;
+        errors_clear_all();
+        packet_a = errors_pair_packet(first, next);
+        packet_b = errors_pair_packet(second, next);
+        errors_send_pair(packet_a, packet_b, spacing, seen);
+        if (seen <= 40) gap_seen[seen]++;
+        check(errors_model.streams[0].commit_index == next, $sformatf(
+              "model: %s then %s leaves commit index %0d, expected %0d",
+              first.name(),
+              second.name(),
+              errors_model.streams[0].commit_index,
+              next
+              ));
+        bad = 0;
+        for (int unsigned s = 0; s < 2; s++) begin
+          errors_compare_stream(s, $sformatf(
+                                "%s then %s, %0d idle cycles", first.name(), second.name(), seen),
+                                EventsAll, mismatches);
+          bad += mismatches;
+        end
+        if (bad > 0) failed[a][b] = {failed[a][b], $sformatf(" %0d", seen)};
+        pairs++;
+      end
+    end
+  end
+  wait_us(200.0);
+  errors_expect_state(0, StAligning, "at the end");
+  apb_expect(stream_reg(0, RegEvents), '0, 32'h0E0,
+             "back_to_back_events: playout events of a stream that never played");
+
+  // which pairs lost an event or a count, by the idle cycles seen on the bus
+  for (int a = 0; a < ErrorsPairKinds; a++) begin
+    for (int b = 0; b < ErrorsPairKinds; b++) begin
+      first  = errors_pair_e'(a);
+      second = errors_pair_e'(b);
+      if (failed[a][b] != "") begin
+        note($sformatf(
+             "back_to_back_events: %s then %s differs from the model at gaps%s",
+             first.name(),
+             second.name(),
+             failed[a][b]
+             ));
+      end
+    end
+  end
+  for (int unsigned g = 0; g <= 40; g++) begin
+    check(gap_seen[g] > 0, $sformatf("back_to_back_events: no pair with %0d idle cycles", g));
+  end
+  note($sformatf("back_to_back_events: %0d pairs", pairs));
+endtask
+
+// a playing stream with no event other than a lock change of its rate loop
+task automatic errors_expect_quiet(int unsigned s, string what);
+  logic [31:0] data;
+  apb_read(stream_reg(s, RegEvents), data);
+  check((data & ~32'(bmcr_model_pkg::LockEventMask)) == 0, $sformatf(
+        "%s: stream %0d EVENTS 0x%03h", what, s, data));
+  if (data[EvLockChange]) note($sformatf("%s: stream %0d LOCK_CHANGE", what, s));
+  for (int unsigned e = EvLate; e <= EvDiscont; e++) begin
+    apb_expect(stream_reg(s, RegLateCount + ApbAddrW'(4 * e)), '0, '1, $sformatf(
+               "%s: stream %0d counter 0x%02h", what, s, RegLateCount + ApbAddrW'(4 * e)));
+  end
+  errors_expect_state(s, StPlaying, what);
+endtask
+
+// one reference and one resampled stream from the same first index, played across its wrap
+task automatic errors_wrap_pair(int unsigned reference, bmcr_rate_e rate,
+                                logic [IndexW-1:0] first_index, logic [IndexW-1:0] wrap);
+  int unsigned resampled;
+  int unsigned frames;
+  int unsigned channels;
+  int unsigned depth;
+  int unsigned base;
+  resampled = reference + 1;
+  frames = 6 * frames_per_group(rate);
+  channels = 16 / frames_per_group(rate);
+  depth = rate == Rate48k ? 192 : 256;
+  base = 3072 * reference;
+  for (int unsigned s = 0; s < NumStreams; s++) begin
+    stream_cfg[s] = stream_off();
+    talker_cfg[s].enable = 1'b0;
+    port_mode[s] = PortSilent;
+  end
+  stream_cfg[reference] = stream_on(channels, rate, base, depth, 48, frames, 250_000);
+  stream_cfg[resampled] = stream_on(channels, rate, base + 3072, depth, 48, frames, 250_000);
+  talker_cfg[reference] = talker_default(PayloadCode, frames, first_index);
+  talker_cfg[resampled] = talker_default(PayloadRandom, frames, first_index);
+  port_mode[reference]  = PortIntegrity;
+  port_mode[resampled]  = PortModel;
+  errors_bringup(reference);
+  errors_feed_start();
+  start_talkers(1'b0);
+  wait_checked(RampFrames + 8);
+  for (int unsigned s = reference; s <= resampled; s++) errors_expect_quiet(s, "after start-up");
+
+  // on until both outputs are well past the wrap
+  wait_checked(32'(bmcr_model_pkg::index_diff(wrap, first_index)) + 64);
+  check(
+      $signed(integ_next[reference] - wrap) > 32, $sformatf(
+      "index_wrap: reference %0d checked only up to index 0x%08h", reference, integ_next[reference]
+      ));
+  check($signed(model_position[resampled][PosW-1:PosFracW] - wrap) > 32, $sformatf(
+        "index_wrap: resampled stream %0d checked only up to index 0x%08h",
+        resampled,
+        model_position[resampled][PosW-1:PosFracW]
+        ));
+  for (int unsigned s = reference; s <= resampled; s++) errors_expect_quiet(s, "past the wrap");
+  errors_expect_ingress("past the wrap");
+  expect_played(32'(bmcr_model_pkg::index_diff(wrap, first_index)) + 64);
+  note($sformatf(
+       "index_wrap: streams %0d and %0d played from 0x%08h across 0x%08h",
+       reference,
+       resampled,
+       first_index,
+       wrap
+       ));
+
+  // stop before the ports go quiet
+  stop_talkers();
+  port_mode[reference] = PortUnchecked;
+  port_mode[resampled] = PortUnchecked;
+  wait_us(400.0);
+endtask
+
+// index_wrap: indices across 2^31 and across zero keep playing, reference and resampled
+task automatic test_index_wrap();
+  watchdog_cycles = 64'd12_000_000;
+
+  // Talkers and bit clock keep one rate with the servo loop open. The frame-sync check converts
+  // time to bit clocks at the present rate, so a step of the frequency word inside a period,
+  // as at the first measurement after an enable, would move it by up to a quarter bit clock.
+  synth_follow = 1'b0;
+  errors_model.reset();
+  errors_wrap_pair(0, Rate48k, 32'h7FFF_FF00, 32'h8000_0000);
+
+  // the second pair after a disable and a new global enable with another reference; the
+  // ports may play out what they hold for two word-clock periods
+  errors_write(RegCtrl, 32'h0);
+  wait_us(100.0);
+  errors_clear_all();
+  errors_wrap_pair(2, Rate96k, 32'hFFFF_FF00, 32'h0000_0000);
 endtask
 
 task automatic tests_errors_run(input string name, output bit found);
@@ -1303,6 +1688,8 @@ task automatic tests_errors_run(input string name, output bit found);
     "reset_bclk": test_reset_bclk();
     "missed_group": test_missed_group();
     "registers": test_registers();
+    "back_to_back_events": test_back_to_back_events();
+    "index_wrap": test_index_wrap();
     default: found = 1'b0;
   endcase
 endtask
