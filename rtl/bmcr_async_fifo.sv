@@ -125,23 +125,23 @@ module bmcr_async_fifo #(
   end
 
   a_no_push_when_full :
-  assert property (@(posedge wclk_i) push_i |-> space_o != '0);
+  assert property (@(posedge wclk_i) disable iff (!wrst_ni) push_i |-> space_o != '0);
 
   a_space_range :
-  assert property (@(posedge wclk_i) write_live_q |-> used <= CountW'(Depth));
+  assert property (@(posedge wclk_i) disable iff (!wrst_ni) write_live_q |-> used <= CountW'(Depth));
 
   a_write_gray_one_bit :
-  assert property (@(posedge wclk_i) write_live_q && $past(
+  assert property (@(posedge wclk_i) disable iff (!wrst_ni) write_live_q && $past(
       write_live_q
   ) |-> $countones(
       write_gray_q ^ $past(write_gray_q)
   ) <= 1);
 
   a_no_pop_when_empty :
-  assert property (@(posedge rclk_i) pop_i |-> rvalid_o);
+  assert property (@(posedge rclk_i) disable iff (!rrst_ni) pop_i |-> rvalid_o);
 
   a_read_gray_one_bit :
-  assert property (@(posedge rclk_i) read_live_q && $past(
+  assert property (@(posedge rclk_i) disable iff (!rrst_ni) read_live_q && $past(
       read_live_q
   ) |-> $countones(
       read_gray_q ^ $past(read_gray_q)

@@ -114,7 +114,6 @@ module bmcr_ingress
   logic [NumStreams-1:0] restart_apply;
   logic [NumStreams-1:0] ts_flush;
   logic [NumStreams-1:0] play_valid;
-  logic [IndexW-1:0] tail[NumStreams];
 
   // packet state
   pkt_state_e state_q;
@@ -168,7 +167,9 @@ module bmcr_ingress
   logic frame_open;
   logic lead_full;
   logic [IndexW-1:0] limit_q;
+  logic limit_check_q;
   logic [IndexW-1:0] room_q;
+  logic room_check_q;
   logic advanced_q;
   logic grant;
   logic slot_free;
@@ -257,7 +258,6 @@ module bmcr_ingress
     // after a start or resynchronization the published tail still belongs to the old
     // anchor, so it is ignored until the scheduler has dropped play valid once
     assign play_valid[s] = play_i[s].valid && !play_mask_q[s];
-    assign tail[s] = play_valid[s] ? play_i[s].tail : first_valid_q[s];
   end
 
   // the configuration of the packet's stream holds still until the packet ends,
@@ -351,7 +351,7 @@ module bmcr_ingress
       slot_q <= commit_slot_q[stream_q];
       span_q <= SlotW'(commit_index_q[stream_q] - first_valid_q[stream_q]);
       slot_addr_q <= packet_cfg.base + commit_slot_q[stream_q];
-      tail_diff_q <= first_index_q - tail[stream_q];
+      tail_diff_q <= first_index_q - play_i[stream_q].tail;
       horizon_diff_q <= first_index_q - play_i[stream_q].horizon;
       time_diff_q <= header_q.pres_time - header_q.arrival_ns[PresW-1:0];
     end
@@ -404,7 +404,7 @@ module bmcr_ingress
       index_behind_q <= index_diff_q[IndexW-1];
       index_equal_q <= (index_diff_q == '0);
       horizon_behind_q <= horizon_diff_q[IndexW-1] || (horizon_diff_q == '0);
-      first_overrun_q <= (tail_wide - depth_wide) >= 0;
+      first_overrun_q <= play_valid_q && ((tail_wide - depth_wide) >= 0);
     end
   end
 
@@ -445,19 +445,26 @@ module bmcr_ingress
     end
   end
 
+  // the room is tested only while the tail it came from is valid, so that the newest
+  // frames overwrite the oldest while the playout aligns
+  assign room_ok = !room_check_q ||
+      (!room_q[IndexW-1] && (room_q != '0) && !(advanced_q && (room_q == IndexW'(1))));
+
   // overrun room of the frame at wr_index, one cycle behind the index and two behind
   // the tail, so a packet waits one cycle after its decision for the new index and
   // three after a start or resynchronization for the new tail
-  assign room_ok = !room_q[IndexW-1] && (room_q != '0) && !(advanced_q && (room_q == IndexW'(1)));
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       limit_q <= '0;
+      limit_check_q <= 1'b0;
       room_q <= '0;
+      room_check_q <= 1'b0;
       advanced_q <= 1'b0;
     end else begin
-      limit_q <= tail[stream_q] + IndexW'(packet_cfg.depth);
+      limit_q <= play_i[stream_q].tail + IndexW'(packet_cfg.depth);
+      limit_check_q <= play_valid[stream_q];
       room_q <= limit_q - wr_index_q;
+      room_check_q <= limit_check_q;
       advanced_q <= frame_advance;
     end
   end

@@ -54,13 +54,16 @@ module bmcr_tdm_framer #(
   end
 
   a_start_at_zero :
-  assert property (@(posedge clk_i) period_start_o |-> bit_count_o == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) period_start_o |-> bit_count_o == '0);
 
   a_start_spacing :
-  assert property (@(posedge clk_i) period_start_o |=> !period_start_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) period_start_o |=> !period_start_o);
 
+  // verilog_format: off
   a_count_step :
-  assert property (@(posedge clk_i) bit_count_o == '0 || bit_count_o == $past(bit_count_o) + 1'b1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bit_count_o == '0 || bit_count_o == $past(bit_count_o) + 1'b1);
+  // verilog_format: on
 `endif
 
 endmodule
