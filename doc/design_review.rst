@@ -1,7 +1,7 @@
 Beatrice-MCR design review
 ==========================
 
-The architecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. A second review of the plan against the requirements followed. Each finding below names the test or run that covers it. A test marked as not built yet is planned in the Beatrice-MCR verification plan and listed among the known issues of the README.
+The architecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. A second review of the plan against the requirements followed. Each finding below names the test or run that covers it. Every test named here is in the Beatrice-MCR verification plan.
 
 First review
 ------------
@@ -34,12 +34,12 @@ First review
      - With the phase error in whole ns and right-shift gains, the servo gains at most one LSB of frequency per ns of error, so it cannot pull in 100 ppm within 20 ms, and the fill loop would take minutes.
      - critical
      - Phase errors are carried in 2^-16 ns and saturated to 32 bits, the fill loop's shifts are signed, the frequency limit defaults to 1,000 ppm, and a resampled stream starts at equilibrium.
-     - servo unit test and lock test (not built yet)
+     - ``unit_servo_lock_time``, ``unit_servo_freq``, ``unit_rate_offset``, ``lock_time``, ``lock_time_minus``, ``fill_settle``
    * - R5
      - At a change of reference, a stream that was played by bypass had its tail at its read index, so the ingress could overwrite the 31 samples that the resampler needs behind the read position once the stream is resampled.
      - critical
      - The tail of every stream is its read position minus 31. The old reference converts in place only with 32 samples plus one packet ahead of it, and otherwise ramps down and repositions. A commit requires D of at least ``FILL_TARGET`` + 64 + ``PACKET_FRAMES``.
-     - ``ref_switch`` (not built yet), ``registers`` for the depth check
+     - ``ref_switch``, ``ref_switch_ramp``, ``registers`` for the depth check
    * - R6
      - The RAMs start with random contents. A resampled stream that starts at index 5000 would read taps 4969 to 4999 from unwritten words for 31 outputs, and after a resynchronization the same taps would hold old audio.
      - critical
@@ -49,7 +49,7 @@ First review
      - With 1 ms packets, updating the servo from the newest measurement on every 125 us tick integrates the same error eight times, which nearly removes the phase margin.
      - major
      - A tick runs the loop update only with a fresh measurement.
-     - servo unit test (not built yet)
+     - ``unit_servo_1ms``
    * - R8
      - Bring-up in the driver's order writes no commit, so every stream would stay disabled.
      - major
@@ -77,7 +77,7 @@ Second review
      - A first valid index that stays where the stream started compares as ahead of the playout once the stream has run 2^31 samples, and every tap then reads zero with no error.
      - major
      - The ingress moves the first valid index along with the commit index, so it is never more than D behind it, and every comparison is a signed difference of nearby indices.
-     - ``index_wrap`` (not built yet)
+     - ``index_wrap``, ``overrun``
    * - S2
      - A talker that restarts its sample index at zero after an hour sends indices far behind the horizon. A plain late rule drops every packet for good.
      - major
@@ -87,7 +87,7 @@ Second review
      - A stream that becomes the reference while it plays later than its timestamps has no future frame within half a frame of its queue head, so alignment would wait for ever.
      - major
      - While aligning, heads whose target lies before the frame being produced are discarded, so alignment takes the first timestamp that is still ahead.
-     - ``ref_switch`` (not built yet)
+     - ``ref_switch``, ``ref_switch_ramp``
    * - S4
      - ``wclk_i`` was declared asynchronous, yet the bit-clock side samples it as data. Cut constraints would leave that capture untimed, and a capture on the edge where ``wclk_i`` changes would make frames 511 or 513 bits long.
      - major

@@ -69,6 +69,26 @@ Tests
      - a lost group and the recovery to integrity
    * - ``registers``
      - reset values, access types, ``pslverr``, byte strobes, W1C, counters, commit refusals, coefficient read-back
+   * - ``back_to_back_events``
+     - every ordered pair of gap, duplicate, late, malformed, disabled-stream and in-sequence packets, 0 to 40 idle cycles apart, on every event bit and counter
+   * - ``index_wrap``
+     - reference and resampled streams across index 0x8000_0000 and across zero
+   * - ``lock_time``, ``lock_time_minus``
+     - lock within 20 ms from a synthesizer 100 ppm off, both signs, at the reset acquisition gains
+   * - ``departure``
+     - every reference sample after lock within +/-100 ns of its due time plus ``CODEC_LATENCY``
+   * - ``fill_settle``
+     - a talker drifting by +100 ppm and one by -100 ppm, fill within +/-2 samples of the target after each packet, no slip
+   * - ``ts_wrap``, ``ts_wrap48``
+     - the 32-bit presentation time and the 48-bit internal time wrap during lock without disturbance
+   * - ``time_step``
+     - local time and the talkers step forward and back together, relock without a break in the reference
+   * - ``ref_loss``
+     - the reference talker stops, holdover holds the integrator, the talker returns, realignment and relock
+   * - ``ref_switch``, ``ref_switch_ramp``
+     - change of reference at run time, in place and with the ramp when look-ahead is short, with small rings and short latency
+   * - ``stale_at_ring_depth``, ``gap_at_ring_depth``, ``overrun_first_frame``, ``fill_register``, ``runtime_commit``, ``lost_group_skip``, ``reset_edges``
+     - directed cases found by mutation testing: packet outcome at exactly one ring, no timestamp from a packet without a committed first frame, the ``FILL`` register, a run-time commit of a playing stream, the skip of a lost group, and the first word-clock edges after a core reset
    * - ``unit_resampler*``
      - bit-exact outputs with random stalls, rounding and saturation, the table ends and mirror point at fraction zero, coefficient access timing, reset, and the precision figures below
    * - ``unit_servo_*``
