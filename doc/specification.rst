@@ -331,7 +331,7 @@ The reference stream is ``global_ctl_i.ref_select``. Its read index i advances b
 
 A resampled stream has a read position x with 32 fraction bits. It starts when ``pub_i[s].active`` is high at a group boundary, at ``x = commit_index - fill_target`` with a zero fraction. It advances by ``ratio_i[s]`` once per frame after that frame's jobs are issued. The job of channel c has ``start_slot`` at the slot of floor(x) - 31, ``ring_base = base + c * D``, and taps k from ``first_tap`` to ``end_tap - 1`` valid, where tap k reads index floor(x) - 31 + k. A tap below the first valid index is zero without a flag, and a tap at or above the commit index is zero with ``UNDERRUN``.
 
-The tail is the read index (reference) or floor(x) (resampled) minus 31. The horizon is the newest index that a produced frame has consumed, which is i for the reference and floor(x) + 32 for a resampled stream. ``play_o[s].valid`` is high while the stream is playing.
+The tail is the read index (reference) or floor(x) (resampled) minus 31, taken after the advance for the last produced frame. The horizon is i for the reference and floor(x) + 32 for a resampled stream, at the same point. ``play_o[s].valid`` is high while the stream is playing.
 
 Mute ramps
 ~~~~~~~~~~
