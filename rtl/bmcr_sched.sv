@@ -51,7 +51,12 @@ module bmcr_sched
   localparam int unsigned FrameW = 2;
   localparam int unsigned CountW = FifoCountW + 1;
   localparam int unsigned JobDepth = 2;
+  localparam int unsigned RawW = SlotW + 3;
+  localparam int unsigned FillW = IndexW + FracW;
   localparam logic [ShiftW-1:0] ShiftMute = ShiftW'(MuteShift);
+  localparam logic [IndexW-1:0] Window = IndexW'(HistoryTaps);
+  localparam logic [IndexW-1:0] Ahead = IndexW'(HistoryTaps + 1);
+  localparam logic [TapW-1:0] AllTaps = TapW'(Cfg.taps);
 
   function automatic logic [SampleW-1:0] mute(logic [SampleW-1:0] sample, logic [ShiftW-1:0] shift);
     if (shift >= ShiftMute) begin
@@ -83,55 +88,92 @@ module bmcr_sched
   logic [NumStreams-1:0] meas_ref;
   logic [NumStreams-1:0] meas_ready;
   logic [NumStreams-1:0] ref_take;
+  logic [IndexW-1:0] align_index;
+  logic [TsIndexW-1:0] align_head[NumStreams];
+  logic [IndexW-1:0] align_commit[NumStreams];
+  logic [NumStreams-1:0] head_ready;
+  logic [NumStreams-1:0] prep_valid;
+  logic [NumStreams-1:0] prep_grant;
+  logic [NumStreams-1:0] prep_done;
+  logic [TapW-1:0] prep_first_tap_q;
+  logic [TapW-1:0] prep_end_tap_q;
+  logic [SlotW-1:0] prep_slot_q;
+  logic [BufAddrW-1:0] prep_read_base_q;
+  logic prep_inside_q;
+  logic prep_underrun_q;
+  logic prep_in_gap_q;
+  logic prep_head_pass_q;
+  logic prep_head_equal_q;
+  logic [NumStreams-1:0] look_ahead_q;
+  logic [PosW-1:0] pos[NumStreams];
+  logic [NumStreams-1:0] resampled;
+  bmcr_stream_state_e state[NumStreams];
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_play
     bmcr_sched_play #(
         .Cfg (Cfg),
         .Port(StreamW'(s))
     ) u_play (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .enable_i        (global_ctl_i.enable && stream_ctl_i[s].enable),
-        .is_ref_i        (global_ctl_i.ref_select == StreamW'(s)),
-        .ctl_i           (stream_ctl_i[s]),
-        .restart_i       (restart_i[s]),
-        .pub_i           (pub_i[s]),
-        .resync_i        (resync_i[s]),
-        .realign_i       (realign_i),
-        .ref_change_o    (ref_take[s]),
-        .ratio_i         (ratio_i[s]),
-        .edge_i          (edge_i),
-        .live_i          (port_live_i[s]),
-        .report_valid_i  (report_valid_i[s]),
-        .report_i        (report_i[s]),
-        .head_valid_i    (ts_head_valid_i[s]),
-        .head_i          (ts_head_i[s]),
-        .pop_o           (ts_pop_o[s]),
-        .offer_valid_o   (offer_valid[s]),
-        .offer_job_o     (offer_job[s]),
-        .offer_read_o    (offer_read[s]),
-        .offer_o         (offer[s]),
-        .grant_i         (grant[s]),
-        .drained_i       (drained[s]),
-        .align_valid_o   (align_valid[s]),
-        .align_frame_o   (align_frame[s]),
-        .align_shift_o   (align_shift[s]),
-        .align_due_o     (align_due[s]),
-        .align_ready_i   (align_ready[s]),
-        .align_done_i    (align_done[s]),
-        .align_stale_i   (align_stale),
-        .align_start_i   (align_start),
-        .meas_valid_o    (meas_valid[s]),
-        .meas_frame_o    (meas_frame[s]),
-        .meas_shift_o    (meas_shift[s]),
-        .meas_due_o      (meas_due[s]),
-        .meas_overshoot_o(meas_overshoot[s]),
-        .meas_ref_o      (meas_ref[s]),
-        .meas_ready_i    (meas_ready[s]),
-        .port_ctl_o      (port_ctl_o[s]),
-        .play_o          (play_o[s]),
-        .status_o        (status_o[s]),
-        .evt_o           (evt_o[s])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .enable_i         (global_ctl_i.enable && stream_ctl_i[s].enable),
+        .is_ref_i         (global_ctl_i.ref_select == StreamW'(s)),
+        .ctl_i            (stream_ctl_i[s]),
+        .restart_i        (restart_i[s]),
+        .pub_i            (pub_i[s]),
+        .resync_i         (resync_i[s]),
+        .realign_i        (realign_i),
+        .ref_change_o     (ref_take[s]),
+        .ratio_i          (ratio_i[s]),
+        .edge_i           (edge_i),
+        .live_i           (port_live_i[s]),
+        .report_valid_i   (report_valid_i[s]),
+        .report_i         (report_i[s]),
+        .head_valid_i     (ts_head_valid_i[s]),
+        .head_i           (ts_head_i[s]),
+        .pop_o            (ts_pop_o[s]),
+        .head_ready_o     (head_ready[s]),
+        .prep_valid_o     (prep_valid[s]),
+        .prep_grant_i     (prep_grant[s]),
+        .prep_done_i      (prep_done[s]),
+        .prep_first_tap_i (prep_first_tap_q),
+        .prep_end_tap_i   (prep_end_tap_q),
+        .prep_slot_i      (prep_slot_q),
+        .prep_read_base_i (prep_read_base_q),
+        .prep_inside_i    (prep_inside_q),
+        .prep_underrun_i  (prep_underrun_q),
+        .prep_in_gap_i    (prep_in_gap_q),
+        .prep_head_pass_i (prep_head_pass_q),
+        .prep_head_equal_i(prep_head_equal_q),
+        .look_ahead_i     (look_ahead_q[s]),
+        .pos_o            (pos[s]),
+        .resampled_o      (resampled[s]),
+        .offer_valid_o    (offer_valid[s]),
+        .offer_job_o      (offer_job[s]),
+        .offer_read_o     (offer_read[s]),
+        .offer_o          (offer[s]),
+        .grant_i          (grant[s]),
+        .drained_i        (drained[s]),
+        .align_valid_o    (align_valid[s]),
+        .align_frame_o    (align_frame[s]),
+        .align_shift_o    (align_shift[s]),
+        .align_due_o      (align_due[s]),
+        .align_ready_i    (align_ready[s]),
+        .align_done_i     (align_done[s]),
+        .align_stale_i    (align_stale),
+        .align_start_i    (align_start),
+        .align_index_i    (align_index),
+        .meas_valid_o     (meas_valid[s]),
+        .meas_frame_o     (meas_frame[s]),
+        .meas_shift_o     (meas_shift[s]),
+        .meas_due_o       (meas_due[s]),
+        .meas_overshoot_o (meas_overshoot[s]),
+        .meas_ref_o       (meas_ref[s]),
+        .meas_ready_i     (meas_ready[s]),
+        .port_ctl_o       (port_ctl_o[s]),
+        .play_o           (play_o[s]),
+        .state_o          (state[s]),
+        .evt_o            (evt_o[s])
     );
   end
 
@@ -150,10 +192,13 @@ module bmcr_sched
       .align_frame_i    (align_frame),
       .align_shift_i    (align_shift),
       .align_due_i      (align_due),
+      .align_head_i     (align_head),
+      .align_commit_i   (align_commit),
       .align_ready_o    (align_ready),
       .align_done_o     (align_done),
       .align_stale_o    (align_stale),
       .align_start_o    (align_start),
+      .align_index_o    (align_index),
       .meas_valid_i     (meas_valid),
       .meas_frame_i     (meas_frame),
       .meas_shift_i     (meas_shift),
@@ -166,6 +211,242 @@ module bmcr_sched
       .rate_meas_valid_o(rate_meas_valid_o),
       .rate_meas_o      (rate_meas_o)
   );
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_align_index
+    assign align_head[s]   = ts_head_i[s].index;
+    assign align_commit[s] = pub_i[s].commit_index;
+  end
+
+  // frame preparation, one frame at a time for all streams
+  typedef enum logic [2:0] {
+    PrepIdle,
+    PrepLow,
+    PrepHigh,
+    PrepClamp,
+    PrepSlot,
+    PrepBase,
+    PrepDone
+  } prep_stage_e;
+
+  prep_stage_e prep_stage_q;
+  logic [StreamW-1:0] prep_sel_q;
+  logic [StreamW-1:0] prep_next_q;
+  logic [StreamW-1:0] prep_pick;
+  logic prep_start;
+
+  always_comb begin
+    prep_pick = prep_next_q;
+    for (int k = NumStreams - 1; k >= 0; k--) begin
+      if (prep_valid[StreamW'(prep_next_q+StreamW'(k))]) begin
+        prep_pick = StreamW'(prep_next_q + StreamW'(k));
+      end
+    end
+  end
+
+  assign prep_start = ((prep_stage_q == PrepIdle) || (prep_stage_q == PrepDone))
+      && (prep_valid != '0);
+  assign prep_grant = prep_start ? NumStreams'(1) << prep_pick : '0;
+  assign prep_done = (prep_stage_q == PrepDone) ? NumStreams'(1) << prep_sel_q : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prep_stage_q <= PrepIdle;
+      prep_sel_q   <= '0;
+      prep_next_q  <= '0;
+    end else begin
+      unique case (prep_stage_q)
+        PrepLow:   prep_stage_q <= PrepHigh;
+        PrepHigh:  prep_stage_q <= PrepClamp;
+        PrepClamp: prep_stage_q <= PrepSlot;
+        PrepSlot:  prep_stage_q <= PrepBase;
+        PrepBase:  prep_stage_q <= PrepDone;
+        default:   prep_stage_q <= PrepIdle;
+      endcase
+      if (prep_start) begin
+        prep_stage_q <= PrepLow;
+        prep_sel_q   <= prep_pick;
+        prep_next_q  <= prep_pick + 1'b1;
+      end
+    end
+  end
+
+  // compare the read index with the stream's indices and its timestamp head, in two halves
+  localparam int unsigned IndexHalfW = IndexW / 2;
+
+  bmcr_ingress_pub_t prep_pub;
+  logic unused_active;
+  logic [IndexW-1:0] prep_index;
+  logic [IndexW-1:0] prep_window;
+  logic high;
+  logic [IndexHalfW:0] ahead_half;
+  logic [IndexHalfW:0] behind_half;
+  logic [IndexHalfW:0] gap_start_half;
+  logic [IndexHalfW:0] gap_end_half;
+  logic [TsIndexW-1:0] head_diff;
+  logic [IndexW-1:0] ahead_q;
+  logic [IndexW-1:0] behind_q;
+  logic [IndexHalfW-1:0] gap_start_low_q;
+  logic [3:0] borrow_q;
+  logic [SlotW-1:0] commit_slot_q;
+  logic prep_resampled_q;
+  logic gap_near;
+
+  assign prep_pub = pub_i[prep_sel_q];
+  assign unused_active = prep_pub.active;
+  assign prep_index = pos[prep_sel_q][PosW-1:PosFracW];
+
+  // the window of a resampled stream starts at its tail, 31 samples behind floor(x)
+  assign prep_window = resampled[prep_sel_q] ? play_o[prep_sel_q].tail : prep_index;
+
+  function automatic logic [IndexHalfW:0] half_difference(
+      logic [IndexW-1:0] minuend, logic [IndexW-1:0] subtrahend, logic upper, logic borrow);
+    if (upper) begin
+      return {1'b0, minuend[IndexW-1:IndexHalfW]} - {1'b0, subtrahend[IndexW-1:IndexHalfW]}
+          - (IndexHalfW + 1)'(borrow);
+    end
+    return {1'b0, minuend[IndexHalfW-1:0]} - {1'b0, subtrahend[IndexHalfW-1:0]};
+  endfunction
+
+  assign high = prep_stage_q == PrepHigh;
+  assign ahead_half = half_difference(prep_pub.commit_index, prep_window, high, borrow_q[0]);
+  assign behind_half = half_difference(prep_pub.first_valid, prep_window, high, borrow_q[1]);
+  assign gap_start_half = half_difference(prep_index, prep_pub.gap_start, high, borrow_q[2]);
+  assign gap_end_half = half_difference(prep_index, prep_pub.gap_end, high, borrow_q[3]);
+  assign head_diff = prep_index[TsIndexW-1:0] - ts_head_i[prep_sel_q].index;
+
+  // from gap_start - 24 up to gap_end, exclusive
+  assign gap_near = (gap_start_half[IndexHalfW-1:0] == '1)
+      ? (gap_start_low_q >= -IndexHalfW'(MuteShift)) : !gap_start_half[IndexHalfW-1];
+
+  always_ff @(posedge clk_i) begin
+    if (prep_stage_q == PrepLow) begin
+      ahead_q[IndexHalfW-1:0] <= ahead_half[IndexHalfW-1:0];
+      behind_q[IndexHalfW-1:0] <= behind_half[IndexHalfW-1:0];
+      gap_start_low_q <= gap_start_half[IndexHalfW-1:0];
+      borrow_q <= {
+        gap_end_half[IndexHalfW],
+        gap_start_half[IndexHalfW],
+        behind_half[IndexHalfW],
+        ahead_half[IndexHalfW]
+      };
+      commit_slot_q <= prep_pub.commit_slot;
+      prep_resampled_q <= resampled[prep_sel_q];
+      prep_head_pass_q <= head_ready[prep_sel_q] && !head_diff[TsIndexW-1];
+      prep_head_equal_q <= head_diff == '0;
+    end
+    if (prep_stage_q == PrepHigh) begin
+      ahead_q[IndexW-1:IndexHalfW] <= ahead_half[IndexHalfW-1:0];
+      behind_q[IndexW-1:IndexHalfW] <= behind_half[IndexHalfW-1:0];
+      prep_in_gap_q <= prep_pub.gap_valid && gap_near && gap_end_half[IndexHalfW-1];
+    end
+  end
+
+  // clamp the taps and place the window in the ring
+  logic [SlotW-1:0] prep_depth;
+  logic signed [RawW-1:0] raw_slot_q;
+  logic in_ring_q;
+
+  assign prep_depth = stream_ctl_i[prep_sel_q].depth;
+
+  always_ff @(posedge clk_i) begin
+    if (prep_stage_q == PrepClamp) begin
+      if ($signed(ahead_q) <= 0) begin
+        prep_end_tap_q <= '0;
+      end else if ($signed(ahead_q) >= $signed(IndexW'(AllTaps))) begin
+        prep_end_tap_q <= AllTaps;
+      end else begin
+        prep_end_tap_q <= TapW'(ahead_q);
+      end
+      if ($signed(behind_q) <= 0) begin
+        prep_first_tap_q <= '0;
+      end else if ($signed(behind_q) >= $signed(IndexW'(AllTaps))) begin
+        prep_first_tap_q <= AllTaps;
+      end else begin
+        prep_first_tap_q <= TapW'(behind_q);
+      end
+      raw_slot_q <= $signed({3'b0, commit_slot_q}) - $signed({1'b0, ahead_q[SlotW+1:0]});
+      in_ring_q <= ($signed(ahead_q) > 0) && (ahead_q <= {prep_depth, 1'b0});
+      prep_inside_q <= ($signed(ahead_q) > 0) && ($signed(behind_q) <= 0);
+      prep_underrun_q <= prep_resampled_q ? ($signed(
+          ahead_q
+      ) < $signed(
+          IndexW'(AllTaps)
+      )) : ($signed(
+          ahead_q
+      ) <= 0);
+    end
+  end
+
+  // a window inside the ring lies at most two ring lengths behind the commit slot
+  logic signed [RawW-1:0] raw_once;
+  logic [SlotW-1:0] raw_twice;
+  logic [SlotW-1:0] slot;
+
+  assign raw_once  = raw_slot_q + $signed({3'b0, prep_depth});
+  assign raw_twice = SlotW'(raw_slot_q + $signed({2'b0, prep_depth, 1'b0}));
+
+  always_comb begin
+    if (!in_ring_q) begin
+      slot = commit_slot_q;
+    end else if (raw_slot_q >= 0) begin
+      slot = SlotW'(raw_slot_q);
+    end else if (raw_once >= 0) begin
+      slot = SlotW'(raw_once);
+    end else begin
+      slot = raw_twice;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prep_stage_q == PrepSlot) begin
+      prep_slot_q <= slot;
+    end
+    if (prep_stage_q == PrepBase) begin
+      prep_read_base_q <= stream_ctl_i[prep_sel_q].base + prep_slot_q;
+    end
+  end
+
+  // fill level and look-ahead, one stream a cycle
+  logic [StreamW-1:0] fill_sel_q;
+  logic signed [FillW-1:0] fill_diff;
+  logic signed [FillW-1:0] look_ahead_floor;
+  logic [ErrorW-1:0] fill_q[NumStreams];
+
+  assign fill_diff = {pub_i[fill_sel_q].commit_index, FracW'(0)}
+      - pos[fill_sel_q][PosW-1:PosFracW-FracW];
+  assign look_ahead_floor = {
+    IndexW'(stream_ctl_i[fill_sel_q].packet_frames) + Ahead - IndexW'(1), FracW'(0)
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_sel_q   <= '0;
+      look_ahead_q <= '0;
+      for (int s = 0; s < NumStreams; s++) begin
+        fill_q[s] <= '0;
+      end
+    end else begin
+      fill_sel_q <= fill_sel_q + 1'b1;
+
+      // at least so many whole samples lie ahead of the read position
+      look_ahead_q[fill_sel_q] <= fill_diff > look_ahead_floor;
+      if (state[fill_sel_q] != StPlaying) begin
+        fill_q[fill_sel_q] <= '0;
+      end else if (fill_diff >= $signed(FillW'(1) << (ErrorW - 1))) begin
+        fill_q[fill_sel_q] <= 32'h7fff_ffff;
+      end else if (fill_diff < -$signed(FillW'(1) << (ErrorW - 1))) begin
+        fill_q[fill_sel_q] <= 32'h8000_0000;
+      end else begin
+        fill_q[fill_sel_q] <= ErrorW'(fill_diff);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_status
+    assign status_o[s].state = state[s];
+    assign status_o[s].fill  = fill_q[s];
+    assign status_o[s].ratio = ratio_i[s];
+  end
 
   // a new reference has taken over
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -235,8 +516,11 @@ module bmcr_sched
     end
   end
 
-  // job queue
-  bmcr_job_t job_q[JobDepth];
+  // job queue, which keeps what changes from channel to channel and reads the rest from the
+  // stream, whose frame stays put until its last result has been pushed
+  logic [StreamW-1:0] job_port_q[JobDepth];
+  logic [BufAddrW-1:0] job_base_q[JobDepth];
+  logic [JobDepth-1:0] job_start_q;
   logic job_head_q;
   logic job_tail_q;
   logic job_push;
@@ -245,7 +529,12 @@ module bmcr_sched
   assign job_push = issue_valid && offer_job[issue_port];
   assign job_pop = job_valid_o && job_ready_i;
   assign job_valid_o = job_count_q != '0;
-  assign job_o = job_q[job_head_q];
+
+  always_comb begin
+    job_o = offer[job_port_q[job_head_q]];
+    job_o.ring_base = job_base_q[job_head_q];
+    job_o.tag.group_start = job_start_q[job_head_q];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,7 +554,9 @@ module bmcr_sched
 
   always_ff @(posedge clk_i) begin
     if (job_push) begin
-      job_q[job_tail_q] <= offer[issue_port];
+      job_port_q[job_tail_q]  <= issue_port;
+      job_base_q[job_tail_q]  <= offer[issue_port].ring_base;
+      job_start_q[job_tail_q] <= offer[issue_port].tag.group_start;
     end
   end
 
@@ -316,7 +607,20 @@ module bmcr_sched
       .rdata_o       (jb_rdata_o)
   );
 
-  // port writes after the mute shift
+  // port writes after the mute shift, at most one from each source a cycle
+  bmcr_fifo_entry_t result_entry_q;
+  bmcr_fifo_entry_t direct_entry_q;
+  logic [NumStreams-1:0] from_result_q;
+
+  always_ff @(posedge clk_i) begin
+    result_entry_q.sample <= mute(result_i.sample, result_i.tag.shift);
+    result_entry_q.group_start <= result_i.tag.group_start;
+    result_entry_q.tag <= result_i.tag.tag;
+    direct_entry_q.sample <= data_read_q ? mute(jb_rdata_o, data_tag_q.shift) : '0;
+    direct_entry_q.group_start <= data_tag_q.group_start;
+    direct_entry_q.tag <= data_tag_q.tag;
+  end
+
   for (genvar s = 0; s < NumStreams; s++) begin : g_push
     logic direct_hit;
     logic result_hit;
@@ -329,30 +633,55 @@ module bmcr_sched
         push_q[s] <= 1'b0;
         push_d1_q[s] <= 1'b0;
         push_d2_q[s] <= 1'b0;
+        from_result_q[s] <= 1'b0;
       end else begin
         push_q[s] <= direct_hit || result_hit;
         push_d1_q[s] <= push_q[s];
         push_d2_q[s] <= push_d1_q[s];
+        from_result_q[s] <= result_hit;
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (result_hit) begin
-        entry_o[s].sample <= mute(result_i.sample, result_i.tag.shift);
-        entry_o[s].group_start <= result_i.tag.group_start;
-        entry_o[s].tag <= result_i.tag.tag;
-      end else if (direct_hit) begin
-        entry_o[s].sample <= data_read_q ? mute(jb_rdata_o, data_tag_q.shift) : '0;
-        entry_o[s].group_start <= data_tag_q.group_start;
-        entry_o[s].tag <= data_tag_q.tag;
-      end
-    end
+    assign entry_o[s] = from_result_q[s] ? result_entry_q : direct_entry_q;
 
     // a port in reset takes no writes, and the entry is dropped
-    assign push_o[s] = push_q[s] && port_live_i[s];
+    assign push_o[s]  = push_q[s] && port_live_i[s];
   end
 
 `ifndef SYNTHESIS
+  a_one_prep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(prep_grant));
+
+  // the window compared is the one the stream publishes as its tail
+  logic [IndexW-1:0] prep_index_q;
+
+  always_ff @(posedge clk_i) begin
+    if (prep_stage_q == PrepLow) begin
+      prep_index_q <= prep_index;
+    end
+  end
+
+  a_tail_is_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (prep_stage_q == PrepLow) |-> play_o[prep_sel_q].tail == prep_index - Window);
+
+  a_prep_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (prep_stage_q != PrepIdle) && (prep_stage_q != PrepLow)
+      |-> $stable(
+      prep_sel_q
+  ) && (prep_index == prep_index_q));
+
+  a_underrun_at_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (prep_stage_q == PrepSlot) && !prep_resampled_q && ($signed(
+      ahead_q
+  ) <= 0) |-> prep_underrun_q);
+
+  a_slot_in_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (prep_stage_q == PrepSlot) && in_ring_q |-> slot < prep_depth);
+
   a_one_issue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
 

@@ -16,10 +16,13 @@ module bmcr_sched_meas
     input  logic        [    FrameW-1:0] align_frame_i    [NumStreams],
     input  logic        [    FrameW-1:0] align_shift_i    [NumStreams],
     input  logic        [      DueW-1:0] align_due_i      [NumStreams],
+    input  logic        [  TsIndexW-1:0] align_head_i     [NumStreams],
+    input  logic        [    IndexW-1:0] align_commit_i   [NumStreams],
     output logic        [NumStreams-1:0] align_ready_o,
     output logic        [NumStreams-1:0] align_done_o,
     output logic                         align_stale_o,
     output logic                         align_start_o,
+    output logic        [    IndexW-1:0] align_index_o,
     input  logic        [NumStreams-1:0] meas_valid_i,
     input  logic        [    FrameW-1:0] meas_frame_i     [NumStreams],
     input  logic        [    FrameW-1:0] meas_shift_i     [NumStreams],
@@ -34,35 +37,50 @@ module bmcr_sched_meas
 );
 
   localparam int unsigned HalfW = TimeW / 2;
-  localparam int unsigned OffsetW = PeriodW + 3;
-  localparam int unsigned DueHalfW = DueW / 2;
+  localparam int unsigned AgeW = 2;
+  localparam logic [AgeW-1:0] AgeUnknown = 2'd2;
 
-  // edge of each port's latest report
-  bmcr_time_t last_edge_q;
-  bmcr_time_t report_edge_q[NumStreams];
+  // one 32-bit adder steps through both halves of every sum
+  typedef enum logic [4:0] {
+    StepIdle,
+    StepLoad,
+    StepPreviousLow,
+    StepPreviousHigh,
+    StepPeriodLow,
+    StepPeriodHigh,
+    StepDoubleLow,
+    StepDoubleHigh,
+    StepSingleLow,
+    StepSingleHigh,
+    StepDueLow,
+    StepDueHigh,
+    StepLatencyLow,
+    StepLatencyHigh,
+    StepVerdict,
+    StepOffset,
+    StepIndex
+  } step_e;
+
+  // the time base holds the newest edge and the period back to the one before, so a port
+  // only keeps how many edges its latest report lies back
+  logic [AgeW-1:0] edge_age_q[NumStreams];
   logic [NumStreams-1:0] edge_seen_q;
   logic [NumStreams-1:0] report_fresh_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_edge_q <= '0;
-    end else if (edge_i) begin
-      last_edge_q <= edge_time_i;
-    end
-  end
 
   // a period that the port starts on its own bit count has no edge of its own, and the
   // previous timestamp would be a period off, so such a report is marked stale
   for (genvar s = 0; s < NumStreams; s++) begin : g_report_edge
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        report_edge_q[s] <= '0;
+        edge_age_q[s] <= AgeUnknown;
         edge_seen_q[s] <= 1'b0;
         report_fresh_q[s] <= 1'b0;
       end else begin
         if (report_valid_i[s]) begin
-          report_edge_q[s]  <= last_edge_q;
+          edge_age_q[s] <= AgeW'(edge_i);
           report_fresh_q[s] <= edge_seen_q[s];
+        end else if (edge_i && (edge_age_q[s] != AgeUnknown)) begin
+          edge_age_q[s] <= edge_age_q[s] + 1'b1;
         end
         if (edge_i) begin
           edge_seen_q[s] <= 1'b1;
@@ -73,257 +91,23 @@ module bmcr_sched_meas
     end
   end
 
-  // alignment request select
-  logic [NumStreams-1:0] align_grant;
-  logic [StreamW-1:0] align_sel;
-
-  always_comb begin
-    align_grant = '0;
-    align_sel   = '0;
-    for (int s = NumStreams - 1; s >= 0; s--) begin
-      if (align_valid_i[s]) begin
-        align_grant = '0;
-        align_grant[s] = 1'b1;
-        align_sel = StreamW'(s);
-      end
-    end
-  end
-
-  assign align_ready_o = align_grant;
-
-  // alignment stage one: request
-  logic a1_valid_q;
-  logic [StreamW-1:0] a1_stream_q;
-  logic [FrameW-1:0] a1_frame_q;
-  logic [FrameW-1:0] a1_shift_q;
-  logic [DueW-1:0] a1_due_q;
-  bmcr_time_t a1_edge_q;
-  logic [PeriodW-1:0] a1_period_q;
-  logic a1_period_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a1_valid_q  <= 1'b0;
-      a1_stream_q <= '0;
-    end else begin
-      a1_valid_q  <= |align_grant;
-      a1_stream_q <= align_sel;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    a1_frame_q <= align_frame_i[align_sel];
-    a1_shift_q <= align_shift_i[align_sel];
-    a1_due_q <= align_due_i[align_sel];
-    a1_edge_q <= report_edge_q[align_sel];
-    a1_period_q <= period_i;
-    a1_period_valid_q <= period_valid_i && report_fresh_q[align_sel];
-  end
-
-  // alignment stage two: frame offset and target low half
-  logic [PeriodW-1:0] a1_frame_period;
-  logic [OffsetW-1:0] a1_offset;
-  logic [DueW-1:0] latency_ext;
-  logic [DueHalfW:0] a1_target_low;
-
-  assign a1_frame_period = a1_period_q >> a1_shift_q;
-  assign latency_ext = DueW'(signed'(codec_latency_i));
-  assign a1_offset = OffsetW'(a1_period_q)
-      + (a1_frame_q[1] ? {2'b0, a1_frame_period, 1'b0} : '0)
-      + (a1_frame_q[0] ? OffsetW'(a1_frame_period) : '0);
-  assign a1_target_low = {1'b0, a1_due_q[DueHalfW-1:0]} + {1'b0, latency_ext[DueHalfW-1:0]};
-
-  logic a2_valid_q;
-  logic [StreamW-1:0] a2_stream_q;
-  logic a2_period_valid_q;
-  logic [OffsetW-1:0] a2_offset_q;
-  logic [PeriodW-1:0] a2_half_q;
-  logic [DueHalfW:0] a2_target_low_q;
-  logic [DueHalfW-1:0] a2_due_high_q;
-  logic [DueHalfW-1:0] a2_latency_high_q;
-  bmcr_time_t a2_edge_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a2_valid_q <= 1'b0;
-    end else begin
-      a2_valid_q <= a1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    a2_stream_q <= a1_stream_q;
-    a2_period_valid_q <= a1_period_valid_q;
-    a2_offset_q <= a1_offset;
-    a2_half_q <= a1_frame_period >> 1;
-    a2_target_low_q <= a1_target_low;
-    a2_due_high_q <= a1_due_q[DueW-1:DueHalfW];
-    a2_latency_high_q <= latency_ext[DueW-1:DueHalfW];
-    a2_edge_q <= a1_edge_q;
-  end
-
-  // alignment stage three: departure low half and target high half
-  logic [HalfW:0] a2_departure_low;
-  logic [DueHalfW-1:0] a2_target_high;
-
-  assign a2_departure_low = {1'b0, a2_edge_q[HalfW-1:0]} + {1'b0, a2_offset_q[HalfW-1:0]};
-  assign a2_target_high = a2_due_high_q + a2_latency_high_q + DueHalfW'(a2_target_low_q[DueHalfW]);
-
-  logic a3_valid_q;
-  logic [StreamW-1:0] a3_stream_q;
-  logic a3_period_valid_q;
-  logic [PeriodW-1:0] a3_half_q;
-  logic [HalfW:0] a3_departure_low_q;
-  logic [OffsetW-HalfW-1:0] a3_offset_high_q;
-  logic [HalfW-1:0] a3_edge_high_q;
-  bmcr_time_t a3_target_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a3_valid_q <= 1'b0;
-    end else begin
-      a3_valid_q <= a2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    a3_stream_q <= a2_stream_q;
-    a3_period_valid_q <= a2_period_valid_q;
-    a3_half_q <= a2_half_q;
-    a3_departure_low_q <= a2_departure_low;
-    a3_offset_high_q <= a2_offset_q[OffsetW-1:HalfW];
-    a3_edge_high_q <= a2_edge_q[TimeW-1:HalfW];
-    a3_target_q <= {a2_target_high, a2_target_low_q[DueHalfW-1:0], FracW'(0)};
-  end
-
-  // alignment stage four: departure high half
-  logic [HalfW-1:0] a3_departure_high;
-
-  assign a3_departure_high = a3_edge_high_q + HalfW'(a3_offset_high_q)
-      + HalfW'(a3_departure_low_q[HalfW]);
-
-  logic a4_valid_q;
-  logic [StreamW-1:0] a4_stream_q;
-  logic a4_period_valid_q;
-  logic [PeriodW-1:0] a4_half_q;
-  bmcr_time_t a4_departure_q;
-  bmcr_time_t a4_target_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a4_valid_q <= 1'b0;
-    end else begin
-      a4_valid_q <= a3_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    a4_stream_q <= a3_stream_q;
-    a4_period_valid_q <= a3_period_valid_q;
-    a4_half_q <= a3_half_q;
-    a4_departure_q <= {a3_departure_high, a3_departure_low_q[HalfW-1:0]};
-    a4_target_q <= a3_target_q;
-  end
-
-  // alignment stage five: target minus departure, low half
-  logic [HalfW:0] a4_diff_low;
-
-  assign a4_diff_low = {1'b0, a4_target_q[HalfW-1:0]} - {1'b0, a4_departure_q[HalfW-1:0]};
-
-  logic a5_valid_q;
-  logic [StreamW-1:0] a5_stream_q;
-  logic a5_period_valid_q;
-  logic [PeriodW-1:0] a5_half_q;
-  logic [HalfW:0] a5_diff_low_q;
-  logic [HalfW-1:0] a5_target_high_q;
-  logic [HalfW-1:0] a5_departure_high_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a5_valid_q <= 1'b0;
-    end else begin
-      a5_valid_q <= a4_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    a5_stream_q <= a4_stream_q;
-    a5_period_valid_q <= a4_period_valid_q;
-    a5_half_q <= a4_half_q;
-    a5_diff_low_q <= a4_diff_low;
-    a5_target_high_q <= a4_target_q[TimeW-1:HalfW];
-    a5_departure_high_q <= a4_departure_q[TimeW-1:HalfW];
-  end
-
-  // alignment stage six: high half
-  logic [HalfW-1:0] a5_diff_high;
-
-  assign a5_diff_high = a5_target_high_q - a5_departure_high_q - HalfW'(a5_diff_low_q[HalfW]);
-
-  logic a6_valid_q;
-  logic [StreamW-1:0] a6_stream_q;
-  logic a6_period_valid_q;
-  logic [PeriodW-1:0] a6_half_q;
-  logic [TimeW-1:0] a6_diff_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a6_valid_q <= 1'b0;
-    end else begin
-      a6_valid_q <= a5_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    a6_stream_q <= a5_stream_q;
-    a6_period_valid_q <= a5_period_valid_q;
-    a6_half_q <= a5_half_q;
-    a6_diff_q <= {a5_diff_high, a5_diff_low_q[HalfW-1:0]};
-  end
-
-  // classify against half a frame period
-  logic a6_narrow;
-  logic signed [HalfW:0] a6_diff_narrow;
-  logic signed [HalfW:0] a6_half;
-  logic a6_stale;
-  logic a6_start;
-
-  assign a6_narrow = (a6_diff_q[TimeW-1:HalfW-1] == '0) || (a6_diff_q[TimeW-1:HalfW-1] == '1);
-  assign a6_diff_narrow = {a6_diff_q[HalfW-1], a6_diff_q[HalfW-1:0]};
-  assign a6_half = {1'b0, a6_half_q};
-
-  always_comb begin
-    a6_stale = 1'b0;
-    a6_start = 1'b0;
-    if (!a6_period_valid_q) begin
-      a6_stale = 1'b0;
-    end else if (!a6_narrow) begin
-      a6_stale = a6_diff_q[TimeW-1];
-    end else begin
-      a6_stale = (a6_diff_narrow + a6_half) < 0;
-      a6_start = !a6_stale && (a6_diff_narrow < a6_half);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      align_done_o  <= '0;
-      align_stale_o <= 1'b0;
-      align_start_o <= 1'b0;
-    end else begin
-      align_done_o <= '0;
-      if (a6_valid_q) begin
-        align_done_o[a6_stream_q] <= 1'b1;
-      end
-      align_stale_o <= a6_valid_q && a6_stale;
-      align_start_o <= a6_valid_q && a6_start;
-    end
-  end
-
-  // measurement request select
+  // request select, measurements first
+  step_e step_q;
+  logic align_q;
+  logic finish_q;
+  logic [StreamW-1:0] stream_q;
   logic [NumStreams-1:0] meas_grant;
   logic [StreamW-1:0] meas_sel;
   logic [StreamW-1:0] meas_next_q;
+  logic [NumStreams-1:0] align_grant;
+  logic [StreamW-1:0] align_sel;
+  logic idle;
+  logic start_meas;
+  logic start_align;
+  logic [StreamW-1:0] start_sel;
+
+  // nothing starts in the cycle that hands a result back, so its stream can take it first
+  assign idle = (step_q == StepIdle) && !finish_q;
 
   always_comb begin
     meas_grant = '0;
@@ -337,127 +121,279 @@ module bmcr_sched_meas
     end
   end
 
-  assign meas_ready_o = meas_grant;
-
-  logic m1_valid_q;
-  logic [StreamW-1:0] m1_stream_q;
-  logic [FrameW-1:0] m1_frame_q;
-  logic [FrameW-1:0] m1_shift_q;
-  logic [DueW-1:0] m1_due_q;
-  logic [PosFracW-1:0] m1_overshoot_q;
-  logic m1_ref_q;
-  bmcr_time_t m1_edge_q;
-  logic [PeriodW-1:0] m1_period_q;
-  logic m1_period_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      m1_valid_q  <= 1'b0;
-      m1_stream_q <= '0;
-      meas_next_q <= '0;
-    end else begin
-      m1_valid_q  <= |meas_grant;
-      m1_stream_q <= meas_sel;
-      if (|meas_grant) begin
-        meas_next_q <= meas_sel + 1'b1;
+  always_comb begin
+    align_grant = '0;
+    align_sel   = '0;
+    for (int s = NumStreams - 1; s >= 0; s--) begin
+      if (align_valid_i[s]) begin
+        align_grant = '0;
+        align_grant[s] = 1'b1;
+        align_sel = StreamW'(s);
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    m1_frame_q <= meas_frame_i[meas_sel];
-    m1_shift_q <= meas_shift_i[meas_sel];
-    m1_due_q <= meas_due_i[meas_sel];
-    m1_overshoot_q <= meas_overshoot_i[meas_sel];
-    m1_ref_q <= meas_ref_i[meas_sel];
-    m1_edge_q <= report_edge_q[meas_sel];
-    m1_period_q <= period_i;
-    m1_period_valid_q <= period_valid_i && report_fresh_q[meas_sel];
-  end
+  assign start_meas = idle && (meas_valid_i != '0);
+  assign start_align = idle && (meas_valid_i == '0) && (align_valid_i != '0);
+  assign start_sel = start_meas ? meas_sel : align_sel;
+  assign meas_ready_o = (finish_q && !align_q) ? NumStreams'(1) << stream_q : '0;
+  assign align_ready_o = start_align ? align_grant : '0;
 
-  // frame position times the frame period
-  logic [PeriodW-1:0] m1_frame_period;
-  logic [PeriodW+1:0] m1_offset;
+  // operands
+  logic [FrameW-1:0] frame_q;
+  logic [FrameW-1:0] shift_q;
+  logic [PeriodW-1:0] period_q;
+  logic valid_q;
+  logic [DueW-1:0] due;
+  logic ref_q;
+  logic [HalfW-1:0] acc_low_q;
+  logic [HalfW-1:0] acc_high_q;
+  logic carry_q;
+  logic [PeriodW-1:0] frame_period;
+  logic [DueW-1:0] latency_ext;
 
-  assign m1_frame_period = m1_period_q >> m1_shift_q;
-  assign m1_offset = (m1_frame_q[1] ? {1'b0, m1_frame_period, 1'b0} : '0)
-      + (m1_frame_q[0] ? (PeriodW + 2)'(m1_frame_period) : '0);
+  assign frame_period = period_q >> shift_q;
+  assign latency_ext = DueW'(signed'(codec_latency_i));
 
-  logic m2_valid_q;
-  logic m2_ref_q;
-  bmcr_meas_t m2_meas_q;
-  logic [PeriodW+1:0] m2_offset_q;
+  // the record and the timestamp head stay put until the result has been handed back
+  assign due = align_q ? align_due_i[stream_q] : meas_due_i[stream_q];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      m2_valid_q <= 1'b0;
-    end else begin
-      m2_valid_q <= m1_valid_q && m1_period_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    m2_ref_q <= m1_ref_q;
-    m2_meas_q.stream <= m1_stream_q;
-    m2_meas_q.departure <= m1_edge_q;
-    m2_meas_q.due <= {m1_due_q, FracW'(0)};
-    m2_meas_q.overshoot <= m1_overshoot_q;
-    m2_offset_q <= m1_offset;
-  end
-
-  // departure low half
-  logic [HalfW:0] m2_departure_low;
-
-  assign m2_departure_low = {1'b0, m2_meas_q.departure[HalfW-1:0]} + {1'b0, m2_offset_q[HalfW-1:0]};
-
-  logic m3_valid_q;
-  logic m3_ref_q;
-  bmcr_meas_t m3_meas_q;
-  logic [PeriodW+1-HalfW:0] m3_offset_high_q;
-  logic m3_carry_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      m3_valid_q <= 1'b0;
-    end else begin
-      m3_valid_q <= m2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    m3_ref_q <= m2_ref_q;
-    m3_meas_q <= m2_meas_q;
-    m3_meas_q.departure[HalfW-1:0] <= m2_departure_low[HalfW-1:0];
-    m3_offset_high_q <= m2_offset_q[PeriodW+1:HalfW];
-    m3_carry_q <= m2_departure_low[HalfW];
-  end
-
-  // departure high half and output
-  bmcr_meas_t m3_meas;
+  // sequence
+  logic  previous_q;
+  step_e step_next;
 
   always_comb begin
-    m3_meas = m3_meas_q;
-    m3_meas.departure[TimeW-1:HalfW] = m3_meas_q.departure[TimeW-1:HalfW]
-        + HalfW'(m3_offset_high_q) + HalfW'(m3_carry_q);
+    step_next = step_q;
+    unique case (step_q)
+      StepIdle: begin
+        if (start_meas || start_align) begin
+          step_next = StepLoad;
+        end
+      end
+      StepLoad: step_next = previous_q ? StepPreviousLow : align_q ? StepPeriodLow : StepDoubleLow;
+      StepPreviousHigh: step_next = align_q ? StepPeriodLow : StepDoubleLow;
+      StepSingleHigh: step_next = align_q ? StepDueLow : StepIdle;
+      StepIndex: step_next = StepIdle;
+      default: step_next = step_e'(step_q + 1'b1);
+    endcase
+  end
+
+  // the addend of a step is registered in the step before, off the operand paths
+  logic [HalfW-1:0] addend_next;
+  logic [HalfW-1:0] addend_q;
+  logic high_half_q;
+  logic invert_q;
+  logic carry_in;
+  logic [HalfW:0] sum;
+
+  always_comb begin
+    addend_next = '0;
+    unique case (step_next)
+      // the edge before the newest one
+      StepPreviousLow: addend_next = ~period_q;
+      StepPreviousHigh: addend_next = '1;
+      StepPeriodLow: addend_next = period_q;
+      StepDoubleLow: addend_next = frame_q[1] ? {frame_period[PeriodW-2:0], 1'b0} : '0;
+      StepDoubleHigh: addend_next = frame_q[1] ? HalfW'(frame_period[PeriodW-1]) : '0;
+      StepSingleLow: addend_next = frame_q[0] ? frame_period : '0;
+      // target minus departure
+      StepDueLow: addend_next = {due[HalfW-FracW-1:0], FracW'(0)};
+      StepDueHigh: addend_next = HalfW'(due[DueW-1:HalfW-FracW]);
+      StepLatencyLow: addend_next = {latency_ext[HalfW-FracW-1:0], FracW'(0)};
+      StepLatencyHigh: addend_next = HalfW'(latency_ext[DueW-1:HalfW-FracW]);
+      // head index extended against the commit index
+      StepOffset: addend_next = HalfW'(align_head_i[stream_q]);
+      StepIndex: addend_next = HalfW'(signed'(sum[TsIndexW-1:0]));
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    addend_q <= addend_next;
+  end
+
+  // the controls of a step are registered in the step before as well
+  logic high_next;
+  logic invert_next;
+  logic carry_one_next;
+  logic carry_chain_next;
+  logic add_q;
+  logic carry_one_q;
+  logic carry_chain_q;
+  logic write_high_q;
+
+  always_comb begin
+    high_next = 1'b0;
+    invert_next = 1'b0;
+    carry_one_next = 1'b0;
+    carry_chain_next = 1'b0;
+    unique case (step_next)
+      StepPreviousLow: carry_one_next = 1'b1;
+      StepPreviousHigh, StepPeriodHigh, StepDoubleHigh, StepSingleHigh, StepLatencyHigh: begin
+        high_next = 1'b1;
+        carry_chain_next = 1'b1;
+      end
+      StepDueLow, StepOffset: begin
+        invert_next = 1'b1;
+        carry_one_next = 1'b1;
+      end
+      StepDueHigh: begin
+        high_next = 1'b1;
+        invert_next = 1'b1;
+        carry_chain_next = 1'b1;
+      end
+      default: ;
+    endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ref_meas_valid_o  <= 1'b0;
-      rate_meas_valid_o <= 1'b0;
+      high_half_q <= 1'b0;
+      invert_q <= 1'b0;
+      carry_one_q <= 1'b0;
+      carry_chain_q <= 1'b0;
+      add_q <= 1'b0;
+      write_high_q <= 1'b0;
     end else begin
-      // a record from before a change of reference goes nowhere
-      ref_meas_valid_o  <= m3_valid_q && m3_ref_q && (m3_meas_q.stream == ref_select_i);
-      rate_meas_valid_o <= m3_valid_q && !m3_ref_q && (m3_meas_q.stream != ref_select_i);
+      high_half_q <= high_next;
+      invert_q <= invert_next;
+      carry_one_q <= carry_one_next;
+      carry_chain_q <= carry_chain_next;
+      add_q <= (step_next != StepIdle) && (step_next != StepLoad) && (step_next != StepVerdict);
+      write_high_q <= high_next || (step_next == StepOffset);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (m3_valid_q) begin
-      ref_meas_o  <= m3_meas;
-      rate_meas_o <= m3_meas;
+  assign carry_in = carry_one_q || (carry_chain_q && carry_q);
+
+  assign sum = {1'b0, (high_half_q ? acc_high_q : acc_low_q) ^ {HalfW{invert_q}}} + {1'b0, addend_q}
+      + (HalfW + 1)'(carry_in);
+
+  // alignment verdict on target minus departure against half a frame period
+  logic narrow;
+  logic signed [HalfW:0] diff_narrow;
+  logic signed [HalfW:0] half;
+  logic stale;
+  logic start;
+
+  assign narrow = (acc_high_q == '0 && !acc_low_q[HalfW-1]) || (acc_high_q == '1 && acc_low_q[HalfW-1]);
+  assign diff_narrow = {acc_low_q[HalfW-1], acc_low_q};
+  assign half = {2'b0, frame_period[PeriodW-1:1]};
+
+  always_comb begin
+    stale = 1'b0;
+    start = 1'b0;
+    if (!valid_q) begin
+      stale = 1'b0;
+    end else if (!narrow) begin
+      stale = acc_high_q[HalfW-1];
+    end else begin
+      stale = (diff_narrow + half) < 0;
+      start = !stale && (diff_narrow < half);
     end
   end
+
+  // sequencer
+  logic verdict_stale_q;
+  logic verdict_start_q;
+
+  logic start_previous;
+
+  assign start_previous = (edge_age_q[start_sel] != '0) || edge_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= StepIdle;
+      align_q <= 1'b0;
+      finish_q <= 1'b0;
+      stream_q <= '0;
+      previous_q <= 1'b0;
+      valid_q <= 1'b0;
+      ref_q <= 1'b0;
+      meas_next_q <= '0;
+      verdict_stale_q <= 1'b0;
+      verdict_start_q <= 1'b0;
+    end else begin
+      finish_q <= ((step_q == StepSingleHigh) && !align_q) || (step_q == StepIndex);
+      step_q   <= step_next;
+      if (start_meas) begin
+        align_q <= 1'b0;
+        meas_next_q <= meas_sel + 1'b1;
+      end else if (start_align) begin
+        align_q <= 1'b1;
+      end
+
+      // an edge in the same cycle ages every report
+      if (start_meas || start_align) begin
+        stream_q <= start_sel;
+        previous_q <= start_previous;
+        valid_q <= period_valid_i && report_fresh_q[start_sel] && (edge_age_q[start_sel] == '0
+            || (edge_age_q[start_sel] == AgeW'(1) && !edge_i));
+        ref_q <= meas_ref_i[start_sel];
+      end
+      if (step_q == StepVerdict) begin
+        verdict_stale_q <= stale;
+        verdict_start_q <= start;
+      end
+    end
+  end
+
+  // operand capture, then the accumulator
+  always_ff @(posedge clk_i) begin
+    if (start_meas || start_align) begin
+      frame_q <= start_meas ? meas_frame_i[start_sel] : align_frame_i[start_sel];
+      shift_q <= start_meas ? meas_shift_i[start_sel] : align_shift_i[start_sel];
+      period_q <= period_i;
+      {acc_high_q, acc_low_q} <= edge_time_i;
+    end else if (step_q == StepVerdict) begin
+      acc_low_q <= align_commit_i[stream_q];
+    end else if (add_q) begin
+      if (write_high_q) begin
+        acc_high_q <= sum[HalfW-1:0];
+      end else begin
+        acc_low_q <= sum[HalfW-1:0];
+      end
+      carry_q <= sum[HalfW];
+    end
+  end
+
+  // results
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      align_done_o <= '0;
+      align_stale_o <= 1'b0;
+      align_start_o <= 1'b0;
+      ref_meas_valid_o <= 1'b0;
+      rate_meas_valid_o <= 1'b0;
+    end else begin
+      align_done_o  <= '0;
+      align_stale_o <= 1'b0;
+      align_start_o <= 1'b0;
+      if (step_q == StepIndex) begin
+        align_done_o[stream_q] <= 1'b1;
+        align_stale_o <= verdict_stale_q;
+        align_start_o <= verdict_start_q;
+      end
+
+      // a record from before a change of reference goes nowhere
+      ref_meas_valid_o <= (step_q == StepSingleHigh) && !align_q && valid_q && ref_q
+          && (stream_q == ref_select_i);
+      rate_meas_valid_o <= (step_q == StepSingleHigh) && !align_q && valid_q && !ref_q
+          && (stream_q != ref_select_i);
+    end
+  end
+
+  assign align_index_o = acc_low_q;
+
+  // the result is read in the cycle of its valid, which is also the one that frees the record
+  bmcr_meas_t meas;
+
+  assign meas.stream = stream_q;
+  assign meas.departure = {acc_high_q, acc_low_q};
+  assign meas.due = {meas_due_i[stream_q], FracW'(0)};
+  assign meas.overshoot = meas_overshoot_i[stream_q];
+  assign ref_meas_o = meas;
+  assign rate_meas_o = meas;
 
 `ifndef SYNTHESIS
   a_one_align_grant :
@@ -466,11 +402,26 @@ module bmcr_sched_meas
   a_one_meas_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(meas_grant));
 
+  a_one_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({start_meas, start_align}));
+
   a_align_verdict :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(align_stale_o && align_start_o));
 
   a_meas_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ref_meas_valid_o && rate_meas_valid_o));
+
+  a_meas_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (step_q != StepIdle) && !align_q |-> meas_valid_i[stream_q]);
+
+  a_meas_freed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ref_meas_valid_o || rate_meas_valid_o) |-> meas_ready_o != '0);
+
+  // the previous edge is taken as the newest one minus the period
+  a_edge_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !edge_i |-> $stable(edge_time_i));
 `endif
 
 endmodule

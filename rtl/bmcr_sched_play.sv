@@ -6,61 +6,75 @@ module bmcr_sched_play
     parameter int unsigned HeadWait = 4,
     localparam int unsigned FrameW = 2
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               enable_i,
-    input  logic                               is_ref_i,
-    input  bmcr_stream_ctl_t                   ctl_i,
-    input  logic                               restart_i,
-    input  bmcr_ingress_pub_t                  pub_i,
-    input  logic                               resync_i,
-    input  logic                               realign_i,
-    output logic                               ref_change_o,
-    input  logic                [  RatioW-1:0] ratio_i,
-    input  logic                               edge_i,
-    input  logic                               live_i,
-    input  logic                               report_valid_i,
-    input  bmcr_group_report_t                 report_i,
-    input  logic                               head_valid_i,
-    input  bmcr_ts_entry_t                     head_i,
-    output logic                               pop_o,
-    output logic                               offer_valid_o,
-    output logic                               offer_job_o,
-    output logic                               offer_read_o,
-    output bmcr_job_t                          offer_o,
-    input  logic                               grant_i,
-    input  logic                               drained_i,
-    output logic                               align_valid_o,
-    output logic                [  FrameW-1:0] align_frame_o,
-    output logic                [  FrameW-1:0] align_shift_o,
-    output logic                [    DueW-1:0] align_due_o,
-    input  logic                               align_ready_i,
-    input  logic                               align_done_i,
-    input  logic                               align_stale_i,
-    input  logic                               align_start_i,
-    output logic                               meas_valid_o,
-    output logic                [  FrameW-1:0] meas_frame_o,
-    output logic                [  FrameW-1:0] meas_shift_o,
-    output logic                [    DueW-1:0] meas_due_o,
-    output logic                [PosFracW-1:0] meas_overshoot_o,
-    output logic                               meas_ref_o,
-    input  logic                               meas_ready_i,
-    output bmcr_port_ctl_t                     port_ctl_o,
-    output bmcr_play_pub_t                     play_o,
-    output bmcr_stream_status_t                status_o,
-    output bmcr_sched_evt_t                    evt_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              enable_i,
+    input  logic                              is_ref_i,
+    input  bmcr_stream_ctl_t                  ctl_i,
+    input  logic                              restart_i,
+    input  bmcr_ingress_pub_t                 pub_i,
+    input  logic                              resync_i,
+    input  logic                              realign_i,
+    output logic                              ref_change_o,
+    input  logic               [  RatioW-1:0] ratio_i,
+    input  logic                              edge_i,
+    input  logic                              live_i,
+    input  logic                              report_valid_i,
+    input  bmcr_group_report_t                report_i,
+    input  logic                              head_valid_i,
+    input  bmcr_ts_entry_t                    head_i,
+    output logic                              pop_o,
+    output logic                              head_ready_o,
+    output logic                              prep_valid_o,
+    input  logic                              prep_grant_i,
+    input  logic                              prep_done_i,
+    input  logic               [    TapW-1:0] prep_first_tap_i,
+    input  logic               [    TapW-1:0] prep_end_tap_i,
+    input  logic               [   SlotW-1:0] prep_slot_i,
+    input  logic               [BufAddrW-1:0] prep_read_base_i,
+    input  logic                              prep_inside_i,
+    input  logic                              prep_underrun_i,
+    input  logic                              prep_in_gap_i,
+    input  logic                              prep_head_pass_i,
+    input  logic                              prep_head_equal_i,
+    input  logic                              look_ahead_i,
+    output logic               [    PosW-1:0] pos_o,
+    output logic                              resampled_o,
+    output logic                              offer_valid_o,
+    output logic                              offer_job_o,
+    output logic                              offer_read_o,
+    output bmcr_job_t                         offer_o,
+    input  logic                              grant_i,
+    input  logic                              drained_i,
+    output logic                              align_valid_o,
+    output logic               [  FrameW-1:0] align_frame_o,
+    output logic               [  FrameW-1:0] align_shift_o,
+    output logic               [    DueW-1:0] align_due_o,
+    input  logic                              align_ready_i,
+    input  logic                              align_done_i,
+    input  logic                              align_stale_i,
+    input  logic                              align_start_i,
+    input  logic               [  IndexW-1:0] align_index_i,
+    output logic                              meas_valid_o,
+    output logic               [  FrameW-1:0] meas_frame_o,
+    output logic               [  FrameW-1:0] meas_shift_o,
+    output logic               [    DueW-1:0] meas_due_o,
+    output logic               [PosFracW-1:0] meas_overshoot_o,
+    output logic                              meas_ref_o,
+    input  logic                              meas_ready_i,
+    output bmcr_port_ctl_t                    port_ctl_o,
+    output bmcr_play_pub_t                    play_o,
+    output bmcr_stream_state_e                state_o,
+    output bmcr_sched_evt_t                   evt_o
 );
 
   localparam int unsigned SkipW = 4;
-  localparam int unsigned StageW = 3;
   localparam int unsigned HoldW = 2;
   localparam int unsigned SettleW = $clog2(HeadWait + 1);
-  localparam int unsigned RawW = SlotW + 3;
   localparam logic [ShiftW-1:0] ShiftMute = ShiftW'(MuteShift);
   localparam logic [IndexW-1:0] Window = IndexW'(HistoryTaps);
   localparam logic [IndexW-1:0] Ahead = IndexW'(HistoryTaps + 1);
   localparam logic [TapW-1:0] AllTaps = TapW'(Cfg.taps);
-  localparam logic [StageW-1:0] LastStage = 3'd6;
 
   typedef enum logic [3:0] {
     IdleNone,
@@ -81,6 +95,7 @@ module bmcr_sched_play
     FrSettle,
     FrAlign,
     FrPrep,
+    FrRecord,
     FrIssue,
     FrDrain,
     FrAdvance,
@@ -112,6 +127,7 @@ module bmcr_sched_play
   logic [SettleW-1:0] settle_q;
   logic align_sent_q;
   logic carry_q;
+  logic prep_sent_q;
 
   // port control
   logic port_enable_q;
@@ -119,7 +135,7 @@ module bmcr_sched_play
   logic [ChanW-1:0] port_channels_q;
   logic [HoldW-1:0] hold_q;
 
-  // measurement record of the current group
+  // measurement record of the current group, which is also the measurement sent on
   logic record_valid_q;
   logic [TagW-1:0] record_tag_q;
   logic [FrameW-1:0] record_frame_q;
@@ -129,48 +145,17 @@ module bmcr_sched_play
   logic record_ref_q;
   logic meas_pending_q;
 
-  // frame preparation
-  logic [StageW-1:0] stage_q;
-  logic [IndexW-1:0] snap_index_q;
-  logic [PosFracW-1:0] snap_frac_q;
-  logic [IndexW-1:0] snap_commit_q;
-  logic [SlotW-1:0] snap_slot_q;
-  logic [IndexW-1:0] snap_first_q;
-  logic snap_gap_q;
-  logic [IndexW-1:0] snap_gap_start_q;
-  logic [IndexW-1:0] snap_gap_end_q;
-  logic snap_playing_q;
-  logic snap_resampled_q;
-  logic snap_head_q;
-  bmcr_ts_entry_t snap_entry_q;
-  logic [IndexW-1:0] commit_diff_q;
-  logic [IndexW-1:0] first_diff_q;
-  logic [IndexW-1:0] gap_start_diff_q;
-  logic [IndexW-1:0] gap_end_diff_q;
-  logic [TsIndexW-1:0] head_diff_q;
-  logic [IndexW-1:0] ahead_q;
-  logic [IndexW-1:0] behind_q;
-  logic in_gap_q;
-  logic [TapW-1:0] first_tap_q;
-  logic [TapW-1:0] end_tap_q;
-  logic signed [RawW-1:0] raw_slot_q;
-  logic in_ring_q;
-  logic inside_q;
-  logic underrun_q;
-  logic [SlotW-1:0] slot_q;
-
   // frame descriptor
   logic desc_job_q;
   logic desc_read_q;
-  bmcr_job_t desc_q;
+  logic [BufAddrW-1:0] desc_ring_base_q;
+  logic [SlotW-1:0] desc_depth_q;
+  logic [SlotW-1:0] desc_slot_q;
+  logic [TapW-1:0] desc_first_tap_q;
+  logic [TapW-1:0] desc_end_tap_q;
   logic [ChanW-1:0] channel_q;
-
-  // pipelined helpers
-  logic [IndexW-1:0] start_index_q;
-  logic [IndexW-1:0] head_commit_q;
-  logic [TsIndexW-1:0] head_offset_q;
-  logic [IndexW-1:0] head_index_q;
-  logic [IndexW-1:0] fill_diff_q;
+  logic head_pass_q;
+  logic head_equal_q;
 
   // derived
   logic [FrameW:0] group_frames;
@@ -181,7 +166,6 @@ module bmcr_sched_play
   logic role_pending;
   logic ramp_busy;
   logic role_due;
-  logic look_ahead_q;
   logic start_ready;
   logic report_keep;
   logic [SkipW-1:0] skip_add_report;
@@ -189,6 +173,8 @@ module bmcr_sched_play
   logic skip_take;
   logic record_write;
   logic record_pop;
+  logic record_busy;
+  logic record_now;
   logic align_start_now;
   logic [ShiftW-1:0] shift_next;
   logic target_mute;
@@ -207,9 +193,20 @@ module bmcr_sched_play
   assign report_keep  = group_active_q && (group_tag_q == report_i.tag) && !report_i.missed;
   assign issue_last   = (channel_q + 1'b1) >= group_channels_q;
 
-  // the enable arrives on its own and the latency belongs to the ingress
-  logic unused_ctl;
-  assign unused_ctl = ^{ctl_i.enable, ctl_i.latency_ns};
+  // the enable arrives on its own, the latency belongs to the ingress, and the scheduler
+  // compares the other indices on its shared datapath
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    ctl_i.enable,
+    ctl_i.latency_ns,
+    ctl_i.packet_frames,
+    pub_i.commit_slot,
+    pub_i.first_valid,
+    pub_i.gap_valid,
+    pub_i.gap_start,
+    pub_i.gap_end,
+    head_i.index
+  };
 
   // port configuration, held disabled for two periods around a change
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -240,27 +237,21 @@ module bmcr_sched_play
   assign port_ctl_o.rate = port_rate_q;
   assign port_ctl_o.channels = port_channels_q;
 
-  // index helpers
-  always_ff @(posedge clk_i) begin
-    start_index_q <= pub_i.commit_index - IndexW'(ctl_i.fill_target);
-    head_commit_q <= pub_i.commit_index;
-    head_offset_q <= head_i.index - pub_i.commit_index[TsIndexW-1:0];
-    head_index_q  <= head_commit_q + IndexW'(signed'(head_offset_q));
-    fill_diff_q   <= pub_i.commit_index - pos_q[PosW-1:PosFracW];
-    look_ahead_q  <= $signed(fill_diff_q) >= $signed(IndexW'(ctl_i.packet_frames) + Ahead);
-  end
-
   // alignment verdicts
   assign align_start_now = (frame_q == FrAlign) && align_done_i && align_start_i;
 
-  // head check of a playing frame
-  assign record_pop = (frame_q == FrPrep) && (stage_q == 3'd2) && snap_head_q && snap_playing_q
-      && !head_diff_q[TsIndexW-1];
-  assign record_write = record_pop && (head_diff_q == '0) && !role_pending && !ramp_q
+  // head check of a playing frame, against the head that the preparation compared
+  assign record_pop = (frame_q == FrRecord) && head_pass_q && (state_q == StPlaying)
+      && head_valid_i;
+  assign record_write = record_pop && head_equal_q && !role_pending && !ramp_q
       && !(record_valid_q && (record_tag_q == group_tag_q));
 
+  // the record doubles as the measurement, so a new one waits until the last has gone
+  assign record_busy = meas_pending_q || (report_valid_i && record_valid_q);
+  assign record_now = align_start_now || (record_write && !record_busy);
+
   // mute step
-  assign target_mute = !snap_playing_q || in_gap_q || ramp_q;
+  assign target_mute = (state_q != StPlaying) || prep_in_gap_i || ramp_q;
 
   always_comb begin
     shift_next = shift_q;
@@ -342,10 +333,12 @@ module bmcr_sched_play
       settle_q <= '0;
       align_sent_q <= 1'b0;
       carry_q <= 1'b0;
-      stage_q <= '0;
+      prep_sent_q <= 1'b0;
       channel_q <= '0;
       desc_job_q <= 1'b0;
       desc_read_q <= 1'b0;
+      head_pass_q <= 1'b0;
+      head_equal_q <= 1'b0;
       pop_o <= 1'b0;
     end else begin
       pop_o <= 1'b0;
@@ -424,7 +417,7 @@ module bmcr_sched_play
                 end
               end else if (ref_change) begin
                 // the old reference goes on in place only with enough samples ahead
-                if ((state_q == StPlaying) && !ramp_q && look_ahead_q) begin
+                if ((state_q == StPlaying) && !ramp_q && look_ahead_i) begin
                   is_ref_q  <= 1'b0;
                   realign_q <= 1'b0;
                 end else if (ramp_busy) begin
@@ -472,7 +465,7 @@ module bmcr_sched_play
                   state_q <= StAligning;
                 end else begin
                   state_q <= StPlaying;
-                  pos_q   <= {start_index_q, PosFracW'(0)};
+                  pos_q   <= {pub_i.commit_index - IndexW'(ctl_i.fill_target), PosFracW'(0)};
                   shift_q <= ShiftMute;
                 end
               end
@@ -488,7 +481,6 @@ module bmcr_sched_play
               align_sent_q <= 1'b0;
             end else begin
               frame_q <= FrPrep;
-              stage_q <= '0;
             end
           end
         end
@@ -497,41 +489,50 @@ module bmcr_sched_play
           if (align_ready_i) begin
             align_sent_q <= 1'b1;
           end
+          // a queue emptied meanwhile has nothing to pop
           if (align_done_i) begin
             if (align_stale_i) begin
-              pop_o <= 1'b1;
+              pop_o <= head_valid_i;
               settle_q <= SettleW'(HeadWait);
               frame_q <= FrSettle;
             end else begin
               if (align_start_i) begin
-                pop_o <= 1'b1;
+                pop_o <= head_valid_i;
                 settle_q <= SettleW'(HeadWait);
                 state_q <= StPlaying;
-                pos_q <= {head_index_q, PosFracW'(0)};
+                pos_q <= {align_index_i, PosFracW'(0)};
                 shift_q <= ShiftMute;
               end
               frame_q <= FrPrep;
-              stage_q <= '0;
             end
           end
         end
 
         FrPrep: begin
-          stage_q <= stage_q + 1'b1;
-          if (stage_q == 3'd2 && record_pop) begin
-            pop_o <= 1'b1;
-            settle_q <= SettleW'(HeadWait);
+          if (prep_grant_i) begin
+            prep_sent_q <= 1'b1;
           end
-          if (stage_q == 3'd3) begin
+          if (prep_done_i) begin
+            prep_sent_q <= 1'b0;
             shift_q <= shift_next;
+            head_pass_q <= prep_head_pass_i;
+            head_equal_q <= prep_head_equal_i;
+            desc_job_q <= (state_q == StPlaying) && !is_ref_q && (shift_next != ShiftMute)
+                && (prep_first_tap_i < prep_end_tap_i);
+            desc_read_q <= (state_q == StPlaying) && is_ref_q && (shift_next != ShiftMute)
+                && prep_inside_i;
+            frame_q <= FrRecord;
           end
-          if (stage_q == LastStage) begin
-            frame_q <= FrIssue;
+        end
+
+        FrRecord: begin
+          if (!(record_write && record_busy)) begin
+            if (record_pop) begin
+              pop_o <= 1'b1;
+              settle_q <= SettleW'(HeadWait);
+            end
+            frame_q   <= FrIssue;
             channel_q <= '0;
-            desc_job_q <= snap_playing_q && snap_resampled_q && (shift_q != ShiftMute)
-                && (first_tap_q < end_tap_q);
-            desc_read_q <= snap_playing_q && !snap_resampled_q && (shift_q != ShiftMute)
-                && inside_q;
           end
         end
 
@@ -588,114 +589,44 @@ module bmcr_sched_play
   end
 
   // alignment request
-  assign align_valid_o = (frame_q == FrAlign) && !align_sent_q;
+  assign align_valid_o = (frame_q == FrAlign) && !align_sent_q && !meas_pending_q;
   assign align_frame_o = group_frame_q;
   assign align_shift_o = group_shift_q;
-  assign align_due_o   = head_i.due_ns;
+  assign align_due_o = head_i.due_ns;
 
-  // frame preparation datapath
-  always_ff @(posedge clk_i) begin
-    unique case (stage_q)
-      3'd0: begin
-        snap_index_q <= pos_q[PosW-1:PosFracW];
-        snap_frac_q <= pos_q[PosFracW-1:0];
-        snap_commit_q <= pub_i.commit_index;
-        snap_slot_q <= pub_i.commit_slot;
-        snap_first_q <= pub_i.first_valid;
-        snap_gap_q <= pub_i.gap_valid;
-        snap_gap_start_q <= pub_i.gap_start;
-        snap_gap_end_q <= pub_i.gap_end;
-        snap_playing_q <= state_q == StPlaying;
-        snap_resampled_q <= !is_ref_q;
-        snap_head_q <= head_ready;
-        snap_entry_q <= head_i;
-      end
-      3'd1: begin
-        commit_diff_q <= snap_commit_q - snap_index_q;
-        first_diff_q <= snap_first_q - snap_index_q;
-        gap_start_diff_q <= snap_index_q - snap_gap_start_q;
-        gap_end_diff_q <= snap_index_q - snap_gap_end_q;
-        head_diff_q <= snap_index_q[TsIndexW-1:0] - snap_entry_q.index;
-      end
-      3'd2: begin
-        // the window starts 31 samples behind floor(x)
-        ahead_q <= snap_resampled_q ? commit_diff_q + Window : commit_diff_q;
-        behind_q <= snap_resampled_q ? first_diff_q + Window : first_diff_q;
-        in_gap_q <= snap_gap_q && ($signed(
-            gap_start_diff_q
-        ) >= -$signed(
-            IndexW'(MuteShift)
-        )) && $signed(
-            gap_end_diff_q
-        ) < 0;
-      end
-      3'd3: begin
-        if ($signed(ahead_q) <= 0) begin
-          end_tap_q <= '0;
-        end else if ($signed(ahead_q) >= $signed(IndexW'(AllTaps))) begin
-          end_tap_q <= AllTaps;
-        end else begin
-          end_tap_q <= TapW'(ahead_q);
-        end
-        if ($signed(behind_q) <= 0) begin
-          first_tap_q <= '0;
-        end else if ($signed(behind_q) >= $signed(IndexW'(AllTaps))) begin
-          first_tap_q <= AllTaps;
-        end else begin
-          first_tap_q <= TapW'(behind_q);
-        end
-        raw_slot_q <= $signed({3'b0, snap_slot_q}) - $signed({1'b0, ahead_q[SlotW+1:0]});
-        in_ring_q <= ($signed(ahead_q) > 0) && (ahead_q <= {ctl_i.depth, 1'b0});
-        inside_q <= ($signed(ahead_q) > 0) && ($signed(behind_q) <= 0);
-        underrun_q <= snap_resampled_q ? ($signed(
-            ahead_q
-        ) < $signed(
-            IndexW'(AllTaps)
-        )) : ($signed(
-            ahead_q
-        ) <= 0);
-      end
-      3'd4: begin
-        if (raw_slot_q < 0) begin
-          raw_slot_q <= raw_slot_q + $signed({3'b0, ctl_i.depth});
-        end
-      end
-      3'd5: begin
-        if (!in_ring_q) begin
-          slot_q <= snap_slot_q;
-        end else if (raw_slot_q < 0) begin
-          slot_q <= SlotW'(raw_slot_q + $signed({3'b0, ctl_i.depth}));
-        end else begin
-          slot_q <= SlotW'(raw_slot_q);
-        end
-      end
-      default: ;
-    endcase
-  end
+  // frame preparation runs on the shared datapath of the scheduler
+  assign prep_valid_o = (frame_q == FrPrep) && !prep_sent_q;
+  assign head_ready_o = head_ready;
+  assign pos_o = pos_q;
+  assign resampled_o = !is_ref_q;
 
   // descriptor
   always_ff @(posedge clk_i) begin
-    if ((frame_q == FrPrep) && (stage_q == LastStage)) begin
-      desc_q.ring_base <= snap_resampled_q ? ctl_i.base : ctl_i.base + slot_q;
-      desc_q.depth <= ctl_i.depth;
-      desc_q.start_slot <= slot_q;
-      desc_q.first_tap <= first_tap_q;
-      desc_q.end_tap <= end_tap_q;
-      desc_q.frac <= snap_frac_q;
-      desc_q.tag.port <= Port;
-      desc_q.tag.group_start <= group_frame_q == '0;
-      desc_q.tag.tag <= group_tag_q;
-      desc_q.tag.shift <= shift_q;
+    if ((frame_q == FrPrep) && prep_done_i) begin
+      desc_ring_base_q <= is_ref_q ? prep_read_base_i : ctl_i.base;
+      desc_depth_q <= ctl_i.depth;
+      desc_slot_q <= prep_slot_i;
+      desc_first_tap_q <= prep_first_tap_i;
+      desc_end_tap_q <= prep_end_tap_i;
     end else if ((frame_q == FrIssue) && grant_i) begin
-      desc_q.ring_base <= desc_q.ring_base + ctl_i.depth;
-      desc_q.tag.group_start <= 1'b0;
+      desc_ring_base_q <= desc_ring_base_q + ctl_i.depth;
     end
   end
 
+  // the fraction, tag and shift stay put until the frame has drained
   assign offer_valid_o = (frame_q == FrIssue) && !abort_q && live_i && (group_channels_q != '0);
   assign offer_job_o = desc_job_q;
   assign offer_read_o = desc_read_q;
-  assign offer_o = desc_q;
+  assign offer_o.ring_base = desc_ring_base_q;
+  assign offer_o.depth = desc_depth_q;
+  assign offer_o.start_slot = desc_slot_q;
+  assign offer_o.first_tap = desc_first_tap_q;
+  assign offer_o.end_tap = desc_end_tap_q;
+  assign offer_o.frac = pos_q[PosFracW-1:0];
+  assign offer_o.tag.port = Port;
+  assign offer_o.tag.group_start = (group_frame_q == '0) && (channel_q == '0);
+  assign offer_o.tag.tag = group_tag_q;
+  assign offer_o.tag.shift = shift_q;
 
   // measurement records
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -708,11 +639,6 @@ module bmcr_sched_play
       record_overshoot_q <= '0;
       record_ref_q <= 1'b0;
       meas_pending_q <= 1'b0;
-      meas_frame_o <= '0;
-      meas_shift_o <= '0;
-      meas_due_o <= '0;
-      meas_overshoot_o <= '0;
-      meas_ref_o <= 1'b0;
     end else begin
       if (meas_ready_i) begin
         meas_pending_q <= 1'b0;
@@ -721,55 +647,48 @@ module bmcr_sched_play
         record_valid_q <= 1'b0;
         if ((record_tag_q == report_i.tag) && !report_i.missed) begin
           meas_pending_q <= 1'b1;
-          meas_frame_o <= record_frame_q;
-          meas_shift_o <= record_shift_q;
-          meas_due_o <= record_due_q;
-          meas_overshoot_o <= record_overshoot_q;
-          meas_ref_o <= record_ref_q;
         end
       end
-      if (align_start_now || record_write) begin
+
+      // an alignment that lands while a measurement still waits replaces it
+      if (record_now) begin
+        meas_pending_q <= 1'b0;
         record_valid_q <= 1'b1;
         record_tag_q <= group_tag_q;
         record_frame_q <= group_frame_q;
         record_shift_q <= group_shift_q;
-        record_due_q <= align_start_now ? head_i.due_ns : snap_entry_q.due_ns;
-        record_overshoot_q <= (align_start_now || !snap_resampled_q) ? '0 : snap_frac_q;
+        record_due_q <= head_i.due_ns;
+        record_overshoot_q <= (align_start_now || is_ref_q) ? '0 : pos_q[PosFracW-1:0];
         record_ref_q <= is_ref_q;
       end
     end
   end
 
   assign meas_valid_o = meas_pending_q;
+  assign meas_frame_o = record_frame_q;
+  assign meas_shift_o = record_shift_q;
+  assign meas_due_o = record_due_q;
+  assign meas_overshoot_o = record_overshoot_q;
+  assign meas_ref_o = record_ref_q;
 
-  // tail, horizon, status and events
+  // tail, horizon and events
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       play_o <= '0;
-      status_o <= '0;
-      evt_o <= '0;
+      evt_o  <= '0;
     end else begin
       play_o.valid <= state_q == StPlaying;
       play_o.tail <= pos_q[PosW-1:PosFracW] - Window;
       play_o.horizon <= is_ref_q ? pos_q[PosW-1:PosFracW] : pos_q[PosW-1:PosFracW] + Ahead;
-      status_o.state <= state_q;
-      status_o.ratio <= ratio_i;
-      if (state_q != StPlaying) begin
-        status_o.fill <= '0;
-      end else if ($signed(fill_diff_q) >= $signed(IndexW'(1) << (IndexW - FracW - 1))) begin
-        status_o.fill <= 32'h7fff_ffff;
-      end else if ($signed(fill_diff_q) < -$signed(IndexW'(1) << (IndexW - FracW - 1))) begin
-        status_o.fill <= 32'h8000_0000;
-      end else begin
-        status_o.fill <= {fill_diff_q[IndexW-FracW-1:0], FracW'(0)}
-            - {FracW'(0), pos_q[PosFracW-1:PosFracW-FracW]};
-      end
-      evt_o.underrun <= (frame_q == FrPrep) && (stage_q == 3'd4) && snap_playing_q && underrun_q;
+      evt_o.underrun <= (frame_q == FrPrep) && prep_done_i && (state_q == StPlaying)
+          && prep_underrun_i;
       evt_o.group_missed <= report_valid_i && report_i.missed && (state_q == StPlaying);
       evt_o.port_underrun <= report_valid_i && (report_i.underrun || report_i.missed)
           && (state_q == StPlaying);
     end
   end
+
+  assign state_o = state_q;
 
 `ifndef SYNTHESIS
   a_tail_monotonic :
@@ -786,14 +705,10 @@ module bmcr_sched_play
   ) >= 0);
 
   // the ingress keeps every sample from the tail on, so the tail must follow the read window
-  a_tail_is_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (frame_q == FrIssue) && (state_q == StPlaying) && snap_playing_q
-      |-> play_o.tail == snap_index_q - Window);
-
   a_tail_follows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((frame_q == FrIssue) || (frame_q == FrDrain) || (frame_q == FrAdvance))
+      ((frame_q == FrRecord) || (frame_q == FrIssue) || (frame_q == FrDrain)
+       || (frame_q == FrAdvance))
       |-> play_o.tail == pos_q[PosW-1:PosFracW] - Window);
 
   logic role_last_q;
@@ -816,16 +731,39 @@ module bmcr_sched_play
   a_align_silent :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StAligning) |-> !audible_q);
 
+  logic inside_q;
+  logic underrun_q;
+
+  always_ff @(posedge clk_i) begin
+    if ((frame_q == FrPrep) && prep_done_i) begin
+      inside_q   <= prep_inside_i;
+      underrun_q <= prep_underrun_i;
+    end
+  end
+
   a_read_inside :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (frame_q == FrIssue) && desc_read_q |-> inside_q && !underrun_q);
 
   a_underrun_flagged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (frame_q == FrPrep) && (stage_q == 3'd4) && snap_playing_q && !snap_resampled_q
-      && ($signed(
-      ahead_q
-  ) <= 0) |=> evt_o.underrun);
+      (frame_q == FrPrep) && prep_done_i && (state_q == StPlaying) && prep_underrun_i
+      |=> evt_o.underrun);
+
+  a_prep_handshake :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prep_done_i |-> (frame_q == FrPrep) && prep_sent_q);
+
+  // the measurement waiting for the scheduler's pairing is the record itself
+  a_record_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      meas_pending_q && !meas_ready_i && !align_start_now |=> $stable(
+      record_due_q
+  ) && $stable(
+      record_overshoot_q
+  ) && $stable(
+      record_frame_q
+  ));
 
   a_job_taps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
