@@ -320,7 +320,6 @@ module bmcr_regs
   logic [ApbDataW-1:0] rdata_q;
   logic coef_q;
   coef_state_e coef_state_q;
-  logic [CoefWordW-1:0] coef_wdata_q;
   logic capture;
   logic coef_access;
   logic coef_start;
@@ -378,13 +377,11 @@ module bmcr_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coef_state_q <= CoefIdle;
-      coef_wdata_q <= '0;
     end else begin
       unique case (coef_state_q)
         CoefIdle: begin
           if (coef_start) begin
             coef_state_q <= CoefRequest;
-            coef_wdata_q <= {coef_high, coef_hold_q[ApbDataW-1:0]};
           end
         end
         CoefRequest: begin
@@ -416,7 +413,8 @@ module bmcr_regs
   assign coef_req_valid_o = coef_state_q == CoefRequest;
   assign coef_req_o.write = write_q;
   assign coef_req_o.addr  = coef_index_q;
-  assign coef_req_o.wdata = coef_wdata_q;
+  // the holding register takes the high byte as the write starts and stays put until it ends
+  assign coef_req_o.wdata = coef_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -16,6 +16,7 @@ module bmcr_regs_commit
 );
 
   localparam int unsigned SpanW = BufAddrW + ChanW;
+  localparam int unsigned EndW = BufAddrW + 1;
   localparam int unsigned NeedW = SlotW + 2;
   localparam logic [SpanW-1:0] BufWords = SpanW'(Cfg.buf_words);
   localparam logic [NeedW-1:0] TapMargin = NeedW'(64);
@@ -38,7 +39,8 @@ module bmcr_regs_commit
   logic [SpanW-1:0] span_end_q;
   logic [ChanW-1:0] count_q;
   bmcr_stream_ctl_t active_q[NumStreams];
-  logic [SpanW-1:0] active_end_q[NumStreams];
+  // an accepted partition ends inside the buffer, and a disabled one at its base
+  logic [EndW-1:0] active_end_q[NumStreams];
   logic [NumStreams-1:0] restart_q;
   logic [NumStreams-1:0] refuse_q;
 
@@ -85,7 +87,7 @@ module bmcr_regs_commit
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
       overlap[s] = (StreamW'(s) != current_q) && active_q[s].enable && !fresh_q[s] &&
-          (SpanW'(active_q[s].base) < span_end_q) && (SpanW'(work_q.base) < active_end_q[s]);
+          (SpanW'(active_q[s].base) < span_end_q) && (SpanW'(work_q.base) < SpanW'(active_end_q[s]));
     end
   end
 
@@ -174,7 +176,7 @@ module bmcr_regs_commit
       if (state_q == SeqDecide) begin
         if (accept) begin
           active_q[current_q] <= work_q;
-          active_end_q[current_q] <= span_end_q;
+          active_end_q[current_q] <= EndW'(span_end_q);
           restart_q[current_q] <= 1'b1;
         end else begin
           refuse_q[current_q] <= 1'b1;
@@ -203,9 +205,13 @@ module bmcr_regs_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q != SeqIdle |=> state_q == SeqIdle || ($stable(work_q) && $stable(current_q)));
 
+  a_end_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == SeqDecide && accept |-> (span_end_q >> EndW) == '0);
+
   a_accepted_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      restart_q != '0 |-> !active_q[current_q].enable || active_end_q[current_q] <= BufWords);
+      restart_q != '0 |-> !active_q[current_q].enable || SpanW'(active_end_q[current_q]) <= BufWords);
   // verilog_format: on
 `endif
 
