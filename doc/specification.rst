@@ -191,7 +191,7 @@ Time base
      - pulse
      - servo tick every 125,000 ns
 
-The increment is the last advance of local time that was not a step. An advance that is negative, or differs from the increment by more than one sixteenth of it, is a step. A step pulses ``step_o``, leaves the increment unchanged, invalidates the period until two more edges have been timestamped, and re-anchors the tick grid. The first advance after reset sets the increment and is never a step.
+The increment is the last advance of local time that was not a step. An advance that is negative, or differs from the increment by more than one sixteenth of it, is a step. A step pulses ``step_o``, leaves the increment unchanged, invalidates the period until two more edges have been timestamped, and re-anchors the tick grid. The first advance after reset sets the increment and is never a step. ``edge_time_o`` and ``period_o`` hold their values from one edge pulse to the next.
 
 A rising edge of the synchronized word clock is timestamped with the registered local time of the cycle in which the edge is detected, minus the mean latency from the pin to that cycle. The latency is L + 1/2 increments, where L is the number of whole cycles between the synchronizer's first flop and the detection cycle, and it is formed by shifts and adds of the increment.
 
