@@ -353,8 +353,15 @@ module bmcr_ingress
       slot_addr_q <= packet_cfg.base + commit_slot_q[stream_q];
       tail_diff_q <= first_index_q - play_i[stream_q].tail;
       horizon_diff_q <= first_index_q - play_i[stream_q].horizon;
-      time_diff_q <= header_q.pres_time - header_q.arrival_ns[PresW-1:0];
     end
+  end
+
+  // the header holds still from the load to the decision, so the differences of
+  // held values run free. with a state enable the synthesis shares their
+  // subtractors with the other stages and puts the state decode in front of the
+  // carry chain
+  always_ff @(posedge clk_i) begin
+    time_diff_q <= header_q.pres_time - header_q.arrival_ns[PresW-1:0];
   end
 
   // second stage: differences, where the offset to local time lies in (-2^31, 2^31]
@@ -365,9 +372,13 @@ module bmcr_ingress
 
   always_ff @(posedge clk_i) begin
     if (state_q == PktDiffer) begin
-      index_diff_q <= first_index_q - commit_q;
-      time_sum_q   <= SumW'(time_offset) + signed'(SumW'(packet_cfg.latency_ns));
+      time_sum_q <= SumW'(time_offset) + signed'(SumW'(packet_cfg.latency_ns));
     end
+  end
+
+  // the first index and the commit index hold still from the load to the decision
+  always_ff @(posedge clk_i) begin
+    index_diff_q <= first_index_q - commit_q;
   end
 
   // third stage: comparisons and the low half of the due time

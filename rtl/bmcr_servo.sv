@@ -50,6 +50,16 @@ module bmcr_servo
     SeqTickWrite
   } seq_state_e;
 
+  // one select per adder step
+  typedef struct packed {
+    logic latency_low;
+    logic borrow_high;
+    logic latency_high;
+    logic integrate;
+    logic add_output;
+    logic clamp_output;
+  } adder_sel_t;
+
   logic enable;
   logic [HalfW-1:0] limit_q;
   logic [HalfW-1:0] limit_low;
@@ -108,6 +118,9 @@ module bmcr_servo
 
   // sequence
   seq_state_e state_q;
+  seq_state_e state_d;
+  adder_sel_t adder_sel_q;
+  logic subtract_q;
   logic idle;
   logic committing;
   logic ticking;
@@ -124,33 +137,52 @@ module bmcr_servo
   assign start_tick = idle && tick_pending_q && (tick_ahead_q || !meas_pending_q);
   assign start_commit = idle && meas_pending_q && !start_tick;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= SeqIdle;
-    end else if (!enable) begin
-      state_q <= SeqIdle;
+  always_comb begin
+    state_d = state_q;
+    if (!enable) begin
+      state_d = SeqIdle;
     end else begin
       unique case (state_q)
         SeqIdle: begin
           if (start_tick) begin
-            state_q <= SeqTickIntegral;
+            state_d = SeqTickIntegral;
           end else if (start_commit) begin
-            state_q <= SeqLatencyLow;
+            state_d = SeqLatencyLow;
           end
         end
-        SeqLatencyLow: state_q <= SeqBorrowHigh;
-        SeqBorrowHigh: state_q <= SeqLatencyHigh;
-        SeqLatencyHigh: state_q <= SeqSaturate;
-        SeqSaturate: state_q <= SeqCommit;
-        SeqCommit: state_q <= SeqIdle;
-        SeqTickIntegral: state_q <= SeqTickIntegrate;
-        SeqTickIntegrate: state_q <= SeqTickClampIntegral;
-        SeqTickClampIntegral: state_q <= SeqTickOutput;
-        SeqTickOutput: state_q <= SeqTickClampOutput;
-        SeqTickClampOutput: state_q <= SeqTickWrite;
-        SeqTickWrite: state_q <= SeqIdle;
-        default: state_q <= SeqIdle;
+        SeqLatencyLow: state_d = SeqBorrowHigh;
+        SeqBorrowHigh: state_d = SeqLatencyHigh;
+        SeqLatencyHigh: state_d = SeqSaturate;
+        SeqSaturate: state_d = SeqCommit;
+        SeqCommit: state_d = SeqIdle;
+        SeqTickIntegral: state_d = SeqTickIntegrate;
+        SeqTickIntegrate: state_d = SeqTickClampIntegral;
+        SeqTickClampIntegral: state_d = SeqTickOutput;
+        SeqTickOutput: state_d = SeqTickClampOutput;
+        SeqTickClampOutput: state_d = SeqTickWrite;
+        SeqTickWrite: state_d = SeqIdle;
+        default: state_d = SeqIdle;
       endcase
+    end
+  end
+
+  // the adder selects are decoded from the next state, so that no state decode
+  // sits in front of the carry chain
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= SeqIdle;
+      adder_sel_q <= '0;
+      subtract_q  <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      adder_sel_q.latency_low <= state_d == SeqLatencyLow;
+      adder_sel_q.borrow_high <= state_d == SeqBorrowHigh;
+      adder_sel_q.latency_high <= state_d == SeqLatencyHigh;
+      adder_sel_q.integrate <= state_d == SeqTickIntegrate;
+      adder_sel_q.add_output <= state_d == SeqTickOutput;
+      adder_sel_q.clamp_output <= state_d == SeqTickClampOutput;
+      subtract_q <= state_d inside {SeqLatencyLow, SeqBorrowHigh, SeqLatencyHigh,
+                                    SeqTickClampOutput};
     end
   end
 
@@ -212,21 +244,25 @@ module bmcr_servo
   logic good_q;
   logic bad_q;
 
-  // shift amounts are registered one step ahead of their use
-  logic [ShiftW-1:0] shift_q;
-  logic signed [ErrorW-1:0] shifted;
+  // shifted errors are registered one step ahead of their use, which holds
+  // because the error is only written in the commit step
+  logic [ShiftW-1:0] shift;
+  logic signed [ErrorW-1:0] shifted_q;
 
-  always_ff @(posedge clk_i) begin
-    if (start_tick) begin
-      shift_q <= locked_q ? loop_ctl_i.trk_ki_shift : loop_ctl_i.acq_ki_shift;
-    end else if (state_q == SeqTickIntegral) begin
-      shift_q <= locked_q ? loop_ctl_i.trk_kp_shift : loop_ctl_i.acq_kp_shift;
+  always_comb begin
+    shift = locked_q ? loop_ctl_i.trk_ki_shift : loop_ctl_i.acq_ki_shift;
+    if (state_q == SeqTickIntegral) begin
+      shift = locked_q ? loop_ctl_i.trk_kp_shift : loop_ctl_i.acq_kp_shift;
     end else if (state_q == SeqTickClampIntegral) begin
-      shift_q <= locked_q ? loop_ctl_i.acq_kp_shift : loop_ctl_i.trk_kp_shift;
+      shift = locked_q ? loop_ctl_i.acq_kp_shift : loop_ctl_i.trk_kp_shift;
     end
   end
 
-  assign shifted = fresh_error_q >>> shift_q;
+  always_ff @(posedge clk_i) begin
+    if (start_tick || state_q inside {SeqTickIntegral, SeqTickClampIntegral}) begin
+      shifted_q <= fresh_error_q >>> shift;
+    end
+  end
 
   // half a frame of the reference
   logic [PeriodW-1:0] half_frame;
@@ -274,6 +310,7 @@ module bmcr_servo
   // adder
   logic [WorkW-1:0] operand_x;
   logic [WorkW-1:0] operand_y;
+  logic [WorkW-1:0] keep_wide;
   logic subtract;
   logic carry_in;
   logic [WorkW-1:0] sum;
@@ -288,46 +325,24 @@ module bmcr_servo
   assign windup = (saturated_high_q && !work_q[WorkW-1] && work_q != '0) ||
       (saturated_low_q && work_q[WorkW-1]);
 
-  always_comb begin
-    operand_x = work_q;
-    operand_y = '0;
-    subtract  = 1'b0;
-    carry_in  = 1'b0;
-    unique case (state_q)
-      SeqLatencyLow: begin
-        operand_x = WorkW'(meas_low_q);
-        operand_y = WorkW'(latency_low);
-        subtract  = 1'b1;
-        carry_in  = 1'b1;
-      end
-      SeqBorrowHigh: begin
-        operand_x = WorkW'(meas_high_q);
-        subtract  = 1'b1;
-        carry_in  = !meas_borrow_q;
-      end
-      SeqLatencyHigh: begin
-        operand_x = WorkW'(work_q[HalfW-1:0]);
-        operand_y = WorkW'(latency_high);
-        subtract  = 1'b1;
-        carry_in  = chain_q;
-      end
-      SeqTickIntegrate: begin
-        operand_x = WorkW'(integral_q);
-        operand_y = work_fresh_q && !windup ? work_q : '0;
-      end
-      SeqTickOutput: begin
-        operand_x = WorkW'($signed(keep_q));
-        operand_y = work_q;
-      end
-      SeqTickClampOutput: begin
-        operand_y = WorkW'(shifted);
-        subtract  = 1'b1;
-        carry_in  = 1'b1;
-      end
-      default: ;
-    endcase
-  end
+  assign keep_wide = WorkW'($signed(keep_q));
 
+  // the selects are one-hot, so the operands are an and-or of them
+  assign operand_x = ({WorkW{adder_sel_q.latency_low}} & WorkW'(meas_low_q)) |
+      ({WorkW{adder_sel_q.borrow_high}} & WorkW'(meas_high_q)) |
+      ({WorkW{adder_sel_q.latency_high}} & WorkW'(work_q[HalfW-1:0])) |
+      ({WorkW{adder_sel_q.integrate}} & WorkW'(integral_q)) |
+      ({WorkW{adder_sel_q.add_output}} & keep_wide) |
+      ({WorkW{adder_sel_q.clamp_output}} & work_q);
+  assign operand_y = ({WorkW{adder_sel_q.latency_low}} & WorkW'(latency_low)) |
+      ({WorkW{adder_sel_q.latency_high}} & WorkW'(latency_high)) |
+      ({WorkW{adder_sel_q.integrate && work_fresh_q && !windup}} & work_q) |
+      ({WorkW{adder_sel_q.add_output}} & work_q) |
+      ({WorkW{adder_sel_q.clamp_output}} & WorkW'(shifted_q));
+  assign carry_in = adder_sel_q.latency_low || (adder_sel_q.borrow_high && !meas_borrow_q) ||
+      (adder_sel_q.latency_high && chain_q) || adder_sel_q.clamp_output;
+
+  assign subtract = subtract_q;
   assign sum = operand_x + (operand_y ^ {WorkW{subtract}}) + WorkW'(carry_in);
   assign chain_carry = sum[HalfW] ^ operand_x[HalfW] ^ operand_y[HalfW] ^ subtract;
 
@@ -352,12 +367,12 @@ module bmcr_servo
       end
       SeqSaturate: work_q <= WorkW'($signed(error_sat));
       SeqTickIntegral: begin
-        work_q <= WorkW'(shifted);
+        work_q <= WorkW'(shifted_q);
         good_q <= !exceeds;
       end
       SeqTickClampIntegral: begin
         keep_q <= clamped;
-        work_q <= WorkW'(shifted);
+        work_q <= WorkW'(shifted_q);
       end
       default: ;
     endcase
@@ -584,6 +599,23 @@ module bmcr_servo
   a_word_limited :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       freq_valid_o |-> freq_o <= $signed($past(limit_q)) && freq_o >= -$signed($past(limit_q)));
+
+  // adder selects follow the state
+  a_adder_sel_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      adder_sel_q == adder_sel_t'{
+          latency_low: state_q == SeqLatencyLow,
+          borrow_high: state_q == SeqBorrowHigh,
+          latency_high: state_q == SeqLatencyHigh,
+          integrate: state_q == SeqTickIntegrate,
+          add_output: state_q == SeqTickOutput,
+          clamp_output: state_q == SeqTickClampOutput
+      });
+
+  a_subtract_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      subtract_q == (state_q inside {SeqLatencyLow, SeqBorrowHigh, SeqLatencyHigh,
+                                     SeqTickClampOutput}));
 
   // events are far enough apart for the sequence
   a_tick_spacing :
