@@ -41,6 +41,7 @@ Beatrice-MCR is a synchronous audio networking listener block in SystemVerilog. 
 | `doc/interface.rst` | ports, timing, resets, TDM format, registers, requests that meet |
 | `doc/specification.rst` | units and the signals between them |
 | `doc/loops.rst` | gain choices and the loop analysis |
+| `doc/synthesis.rst` | synthesis set-up, constraints and figures |
 | `doc/verification.rst` | testbenches, model, tests, precision measurement, mutation testing |
 | `doc/design_review.rst` | review findings and the tests that cover them |
 | `tools/README.rst` | the team's simulator and synthesis tool, versions, which tool runs each step |
@@ -70,9 +71,9 @@ Each figure below was measured on seed 1 or 5 by the make target named with it.
 | buffer fill, talker at +/-100 ppm | within +/-2 samples of target, no slips | 47.3 to 48.9 samples for a target of 48, no slip | `make test TEST=fill_settle` |
 | THD+N, 997 Hz at -1 dBFS, ratio 1 +/- 200 ppm | -100 dB or better | -118.4 dB | `make test TEST=unit_resampler_thd_minus200`, `TEST=unit_resampler_thd_plus200` |
 | worst image, tones 1 to 20 kHz, ratio 1 +/- 200 ppm | -75 dB or below | -99.2 dB (20 kHz tone) | `make test TEST=unit_resampler_images_minus200`, `TEST=unit_resampler_images_plus200` |
-| standard cells outside the SRAM macros | fewer than 40,000 | 62,857 (missed) | `make synth` |
+| standard cells outside the SRAM macros | fewer than 40,000 | 50,583 (missed) | `make synth` |
 | multipliers in the Yosys statistics | exactly 2 | 2 | `make synth` |
-| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | -7.8 ps (missed; layout estimate +6 ps) | `make synth` |
+| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | 53 ps | `make synth` |
 | worst setup slack, bit clock at 40,690 ps | 0 ps or more | 10,247 ps | `make synth` |
 
 The fill figure is read after each packet is committed, when the ring holds the most samples. Between packets it falls by one packet, as the stream is consumed.
@@ -81,8 +82,7 @@ The fill figure is read after each packet is committed, when the ring holds the 
 
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
-- Cell count: 62,857 standard cells outside the SRAM macros against fewer than 40,000 (`make synth`). Two rounds of area reduction brought it down from about 72,700, but per-stream state, pipeline registers and the four flop FIFOs still hold about 16,000 registers. This is the best figure so far.
-- Core clock: the synthesized netlist misses 2,604 ps by 7.8 ps on one path of the scheduler's measurement pipeline (`u_sched/u_meas`, `a1_shift_q` to `a2_offset_q`), while the layout estimate of the same run meets it by 6 ps. The path is to be pipelined in the RTL.
+- Cell count: 50,583 standard cells outside the SRAM macros against fewer than 40,000 (`make synth`). Two rounds of area reduction brought it down from about 72,700. About 11,400 registers remain in per-stream state, pipelines and the four flop FIFOs. This is the best figure so far.
 - `make pnr` is not built: no place and route, no equivalence check of a routed netlist, no gate-level test and no start from unknown values.
 - Coverage and formal proofs are not built: no line or branch figures, no SymbiYosys proofs.
 - Mutation testing: the rows of the scheduler and the time base are not in CI, because m06 and m15 survive with no test that kills them and m24 is equivalent by reasoning but not proved. The rows of the ingress, registers, codec ports, resampler and rate estimator are in CI.
