@@ -77,6 +77,70 @@ The jitter buffer is one ``bmcr_sp_ram`` of 12,288 words of 24 bits, instantiate
 
 A grant is combinational from the requests of the same cycle. A requester must not make its valid depend on its ready. Read data goes to every reader on ``jb_rdata`` and each reader knows whether the previous cycle's grant was its own.
 
+Area plan
+---------
+
+The block must stay under 40,000 standard cells outside the SRAM macros. The plan below sets a budget for each unit that sums to at most 37,000, so that the buffers and repair added in layout do not take the block over. Every unit keeps its ports and behaviour unless a section below says otherwise. The core clock keeps non-negative slack at the slow corner, both in synthesis and in its estimate of the layout, and the block keeps exactly two multipliers.
+
+Before the plan, ``make synth`` gave 50,583 cells. About 2,100 of the 2,962 cells that the report puts at the top level are inverters on the outputs of flops whose value leaves their unit, because the ASAP7 flops have an inverted output only. The rest are the read multiplexers of values that cross unit boundaries. Both shrink with the registers of the units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells before
+     - change
+     - budget
+   * - registers
+     - 7,959
+     - One shadow and one active copy of each stream field, and no snapshot copy in the commit. The commit check runs over several cycles on one comparator pair. The twelve event counters sit in one array with one shared saturating incrementer and a pending flag per counter. Status and counter reads go through one registered read path.
+     - 4,300
+   * - ingress, with the beat FIFO and timestamp store
+     - 8,101
+     - The ingress keeps a local copy only of the fields that a packet in progress needs (base, ring depth and channel count) and reads the rest from the active copy of the registers. The per-stream index state (commit index and slot, first valid index, gap record) sits in one register array that the frame pipeline reads and writes once per frame, with one set of index comparators.
+     - 5,800
+   * - scheduler
+     - 9,873
+     - One playout datapath visits the four streams in turn, with each stream's state (read position, mute shift, group counters, record) in a register array that is read and written once per visit. A frame has 8,000 cycles, so the visits leave the production rate unchanged.
+     - 6,300
+   * - codec ports, four
+     - 7,720
+     - The frame and slot decode moves into the framer and is shared by the four ports. The port configuration crosses into the bit-clock domain as one synchronized change flag instead of one synchronizer per bit. The FIFO stays at 16 entries of 27 bits.
+     - 6,200
+   * - rate estimator
+     - 6,218
+     - Per-stream loop state in one register array, read and written once per measurement, and every width cut to what the loop arithmetic needs.
+     - 4,600
+   * - resampler
+     - 3,424
+     - unchanged
+     - 3,400
+   * - servo
+     - 2,181
+     - lock qualified over elapsed ticks
+     - 2,300
+   * - time base
+     - 2,104
+     - widths of the stored edge and tick times cut to what their comparisons need
+     - 2,000
+   * - framer and reset synchronizers
+     - 44
+     - takes the shared frame and slot decode
+     - 300
+   * - top level
+     - 2,962
+     - follows from the registers that leave each unit
+     - 1,600
+   * - total
+     - 50,583
+     -
+     - 36,800
+
+Jitter-buffer port budget
+-------------------------
+
+At full load, 64 channels at 48 kHz of which 48 are resampled, the jitter-buffer port is busy for at most 4,224 of the 8,000 core cycles of a word-clock period: 64 tap reads for each resampled output (4,096 if all 64 outputs were resampled), one write for each received sample and one read for each bypass output, plus zero-fill writes after a gap. The resampler issues at most 4,096 taps a period, and a tap that loses the port costs one more cycle. Busy cycles are counted per word-clock period, from one rising edge of the synchronized word clock to the next.
+
 Ingress
 -------
 
