@@ -1,0 +1,8 @@
+// fill, measurement and lock tests
+
+task automatic tests_loops_run(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask

@@ -1,0 +1,8 @@
+// commit, gap, word-clock and port budget tests
+
+task automatic tests_review_run(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask
