@@ -80,9 +80,11 @@ A grant is combinational from the requests of the same cycle. A requester must n
 Area plan
 ---------
 
-The block must stay under 40,000 standard cells outside the SRAM macros. The plan below sets a budget for each unit that sums to at most 37,000, so that the buffers and repair added in layout do not take the block over. Every unit keeps its ports and behaviour unless a section below says otherwise. The core clock keeps non-negative slack at the slow corner, both in synthesis and in its estimate of the layout, and the block keeps exactly two multipliers.
+The block must stay under 40,000 standard cells outside the SRAM macros. The plan below sets a budget for each unit that sums to at most 37,000, so that the buffers and repair added in layout do not take the block over. Every unit keeps its behaviour at the ports and registers unless a section below says otherwise. The core clock keeps non-negative slack at the slow corner, both in synthesis and in its estimate of the layout, and the block keeps exactly two multipliers.
 
-Before the plan, ``make synth`` gave 50,583 cells. About 2,100 of the 2,962 cells that the report puts at the top level are inverters on the outputs of flops whose value leaves their unit, because the ASAP7 flops have an inverted output only. The rest are the read multiplexers of values that cross unit boundaries. Both shrink with the registers of the units.
+Before the plan, ``make synth`` gave 50,583 cells. About 2,100 of the 2,962 cells that the report puts at the top level are inverters on the outputs of flops whose value leaves their unit, because the ASAP7 flops have an inverted output only. The rest are the read multiplexers of values that cross unit boundaries. Both shrink only where the ports between units narrow, for example where per-stream values are read through a stream select once per visit instead of in parallel.
+
+Per-stream state that moves into a register array is read at the start of a visit and written back at its end. A pulse that concerns the stream (restart, resynchronization, realignment, change of reference, time step) and arrives during the visit is held as a pending flag outside the array until the next visit consumes it, so that the write-back never loses it.
 
 .. list-table::
    :header-rows: 1
@@ -93,28 +95,28 @@ Before the plan, ``make synth`` gave 50,583 cells. About 2,100 of the 2,962 cell
      - budget
    * - registers
      - 7,959
-     - One shadow and one active copy of each stream field, and no snapshot copy in the commit. The commit check runs over several cycles on one comparator pair. The twelve event counters sit in one array with one shared saturating incrementer and a pending flag per counter. Status and counter reads go through one registered read path.
-     - 4,300
+     - One shadow and one active copy of each stream field, and one work copy for the commit in place of the four snapshots. The commit check runs over several cycles on one comparator pair. The twelve event counters sit in one array with one shared saturating incrementer and a pending flag per counter. Status and counter reads go through one registered read path.
+     - 4,000
    * - ingress, with the beat FIFO and timestamp store
      - 8,101
      - The ingress keeps a local copy only of the fields that a packet in progress needs (base, ring depth and channel count) and reads the rest from the active copy of the registers. The per-stream index state (commit index and slot, first valid index, gap record) sits in one register array that the frame pipeline reads and writes once per frame, with one set of index comparators.
-     - 5,800
+     - 5,600
    * - scheduler
      - 9,873
-     - One playout datapath visits the four streams in turn, with each stream's state (read position, mute shift, group counters, record) in a register array that is read and written once per visit. A frame has 8,000 cycles, so the visits leave the production rate unchanged.
-     - 6,300
+     - One playout datapath visits the four streams in turn, with each stream's state (read position, mute shift, group counters, record) in a register array that is read and written once per visit. A visit issues a bounded number of entries and ends at the first entry without FIFO room or a free resampler, so every port is revisited within a stated bound at every rate.
+     - 6,000
    * - codec ports, four
      - 7,720
-     - The frame and slot decode moves into the framer and is shared by the four ports. The port configuration crosses into the bit-clock domain as one synchronized change flag instead of one synchronizer per bit. The FIFO stays at 16 entries of 27 bits.
-     - 6,200
+     - A clock gate per FIFO entry, behind a clock-gate wrapper, replaces the load multiplexer of each entry bit. The frame and slot decode moves into the framer. The configuration still crosses bit by bit, or by a request and acknowledge handshake, never as a word sampled on one flag.
+     - 6,000
    * - rate estimator
      - 6,218
      - Per-stream loop state in one register array, read and written once per measurement, and every width cut to what the loop arithmetic needs.
-     - 4,600
+     - 4,400
    * - resampler
      - 3,424
      - unchanged
-     - 3,400
+     - 3,450
    * - servo
      - 2,181
      - lock qualified over elapsed ticks
@@ -122,24 +124,26 @@ Before the plan, ``make synth`` gave 50,583 cells. About 2,100 of the 2,962 cell
    * - time base
      - 2,104
      - widths of the stored edge and tick times cut to what their comparisons need
-     - 2,000
+     - 1,900
    * - framer and reset synchronizers
      - 44
      - takes the shared frame and slot decode
-     - 300
+     - 150
    * - top level
      - 2,962
      - follows from the registers that leave each unit
-     - 1,600
+     - 2,300
    * - total
      - 50,583
      -
-     - 36,800
+     - 36,100
+
+The unit figures before the plan add up to 50,586, three more than the report's total, because the report counts some cells twice at unit boundaries.
 
 Jitter-buffer port budget
 -------------------------
 
-At full load, 64 channels at 48 kHz of which 48 are resampled, the jitter-buffer port is busy for at most 4,224 of the 8,000 core cycles of a word-clock period: 64 tap reads for each resampled output (4,096 if all 64 outputs were resampled), one write for each received sample and one read for each bypass output, plus zero-fill writes after a gap. The resampler issues at most 4,096 taps a period, and a tap that loses the port costs one more cycle. Busy cycles are counted per word-clock period, from one rising edge of the synchronized word clock to the next.
+At steady full load, 64 channels at 48 kHz of which 48 are resampled, the jitter-buffer port is busy for 3,152 of the 8,000 core cycles of a word-clock period: 64 tap reads for each of the 48 resampled outputs, one write for each of the 64 received samples and one read for each of the 16 bypass outputs. Averaged over a run at full load the port is busy for at most 4,224 cycles a period (53 %), the figure for 64 resampled outputs. A single period with a burst of packets can be busier, up to every cycle, because one packet of up to 255 frames is written within it. Deadlines hold because a job takes at most 128 issue cycles when writes and taps alternate, so the resampler finishes a period's 48 jobs within 6,144 cycles and the 16 bypass reads fit in what remains of the 8,000. Zero-fill writes after a gap use only idle cycles. Busy cycles are counted per word-clock period, from one rising edge of the synchronized word clock to the next.
 
 Ingress
 -------
