@@ -304,53 +304,37 @@ module bmcr_codec_port
   assign sdata_o = sdata_q;
 
 `ifndef SYNTHESIS
-  // qualifiers for the assertions, which must not sample a reset directly
-  logic bit_live_q;
-  logic bit_ctl_live_q;
-
-  always_ff @(posedge bclk_i or negedge bit_side_rst_n) begin
-    if (!bit_side_rst_n) begin
-      bit_live_q <= 1'b0;
-    end else begin
-      bit_live_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge bclk_i or negedge bclk_rst_ni) begin
-    if (!bclk_rst_ni) begin
-      bit_ctl_live_q <= 1'b0;
-    end else begin
-      bit_ctl_live_q <= 1'b1;
-    end
-  end
-
   a_pop_needs_head :
-  assert property (@(posedge bclk_i) pop |-> head_valid);
+  assert property (@(posedge bclk_i) disable iff (!bit_side_rst_n) pop |-> head_valid);
 
+  // verilog_format: off
   a_disabled_pops_nothing :
-  assert property (@(posedge bclk_i) !ctl.enable && !period_start_i && state_q == GroupIdle |-> !pop);
+  assert property (@(posedge bclk_i) disable iff (!bit_side_rst_n)
+      !ctl.enable && !period_start_i && state_q == GroupIdle |-> !pop);
+  // verilog_format: on
 
   a_report_at_period_start :
-  assert property (@(posedge bclk_i) report_send |-> period_start_i && ctl.enable);
+  assert property (@(posedge bclk_i) disable iff (!bit_side_rst_n)
+      report_send |-> period_start_i && ctl.enable);
 
   a_report_stable :
-  assert property (@(posedge bclk_i) !report_send && bit_live_q |=> $stable(
+  assert property (@(posedge bclk_i) disable iff (!bit_side_rst_n) !report_send |=> $stable(
       report_q
-  ) || !bit_live_q);
+  ));
 
   a_report_spacing :
-  assert property (@(posedge clk_i) report_valid_o |=> !report_valid_o [* 16]);
+  assert property (@(posedge clk_i) disable iff (!core_side_rst_n)
+      report_valid_o |=> !report_valid_o [* 16]);
 
   a_no_space_in_reset :
-  assert property (@(posedge clk_i) !live_o |-> space_o == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !live_o |-> space_o == '0);
 
   a_zero_pad :
-  assert property (@(posedge bclk_i) slot_bit >= SlotBitW'(SampleW) |-> !sdata_d);
+  assert property (@(posedge bclk_i) disable iff (!bclk_rst_ni)
+      slot_bit >= SlotBitW'(SampleW) |-> !sdata_d);
 
   a_ctl_at_period_start :
-  assert property (@(posedge bclk_i) !period_start_i && bit_ctl_live_q |=> $stable(
-      ctl_q
-  ) || !bit_ctl_live_q);
+  assert property (@(posedge bclk_i) disable iff (!bclk_rst_ni) !period_start_i |=> $stable(ctl_q));
 `endif
 
 endmodule

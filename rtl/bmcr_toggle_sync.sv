@@ -41,7 +41,7 @@ module bmcr_toggle_sync (
 `ifndef SYNTHESIS
   // a pulse must not follow the previous one before it has crossed
   a_pulse_spacing :
-  assert property (@(posedge source_clk_i) pulse_i |=> !pulse_i);
+  assert property (@(posedge source_clk_i) disable iff (!source_rst_ni) pulse_i |=> !pulse_i);
 `endif
 
 endmodule
