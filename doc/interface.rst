@@ -175,14 +175,39 @@ Let r0 be the first rising edge of ``bclk_i`` at which ``wclk_i`` is captured hi
 
 ``tdm_fsync_o`` is high for the first bit of every frame and low otherwise. Slot j takes bits 32 j to 32 j + 31 of the frame. Its first 24 bits are the sample, most significant bit first, and its last 8 bits are zero. A codec samples both outputs on the rising edge of ``bclk_i``.
 
-If no ``wclk_i`` edge arrives, the bit count wraps after 512 bit clocks and frames continue on the old alignment. Every ``wclk_i`` edge realigns the count.
+If no ``wclk_i`` edge arrives, the bit count wraps after 512 bit clocks and frames continue on the old alignment. Every ``wclk_i`` edge realigns the count, and bit 0 follows it with the fixed delay above.
+
+A period starts at bit 0 after a wrap of the count, and at bit 0 after an edge that comes 256 bit clocks or more after the start of the period in play. An edge that comes earlier starts no period. Less than 24 bit clocks after the start it restarts the period in play, which is sent again from its first bit on the new alignment. From 24 bit clocks on it cuts the period in play short, and the frames after the edge carry zero until the next period starts. The periods of a word clock with periods of 512 bit clocks all start at edges.
 
 A sample is said to leave at the start of the frame that carries it. For the servo and rate loops this is the core's timestamp of the word-clock edge plus the frame's position times the nominal frame period. The loops steer every sample to leave at its due time plus ``CODEC_LATENCY``. To make the sound come out of the codec at the due time, software sets ``CODEC_LATENCY`` to minus the sum of the two bit clocks of fixed delay and the codec's own delay.
 
 Groups and silence
 ~~~~~~~~~~~~~~~~~~
 
-The frames of one word-clock period form a group. A port plays a group only if the whole group's first sample was ready at the word-clock edge. Otherwise the port plays the whole period as zero and the group is lost. A sample that is not ready at its own slot plays as zero and the rest of that group plays as zero. Both cases set the stream's ``PORT_UNDERRUN`` event, and a lost group also sets ``GROUP_MISSED``, while the stream plays. A lost group is skipped by the playout, so the samples that follow it still leave on their own schedule.
+The frames of one word-clock period form a group. A port plays a group only if the whole group's first sample was ready at the start of the period. Otherwise the port plays the whole period as zero and the group is lost. A sample that is not ready at its own slot plays as zero and the rest of that group plays as zero, and so do the samples of a group whose period is cut short before they are sent. All three cases set the stream's ``PORT_UNDERRUN`` event, and a lost group also sets ``GROUP_MISSED``, while the stream plays. A cut that leaves none of the group's samples unsent sets no event. A lost group is skipped by the playout, so the samples that follow it still leave on their own schedule.
+
+Each group is produced for one period start and plays there or not at all, so a period of the wrong length moves the groups that follow it by no more than half a period, the reference and resampled streams alike:
+
+.. list-table::
+   :header-rows: 1
+
+   * - period before the edge, in bit clocks
+     - at the edge
+     - the groups after it
+   * - 256 to 511
+     - the next group starts if its first sample is ready, otherwise it is lost. A group that still has samples to send is cut short, and the next group is then lost.
+     - leave 512 minus the period early
+   * - 24 to 255
+     - the group in play is cut short and no group starts
+     - leave the period late, one period after the edge
+   * - less than 24
+     - the group in play restarts on the new alignment
+     - leave the period late
+   * - over 512
+     - the count has wrapped at 512 and started the next group. The edge then comes the period minus 512 after that start and acts as above.
+     - as above, for the period minus 512
+
+The shift stays until the servo has moved the word clock back, and the loops see it as a phase error.
 
 Synthesizer frequency word
 --------------------------

@@ -105,7 +105,7 @@ Before the plan, ``make synth`` gave 50,583 cells. About 2,100 of the 2,962 cell
      - 6,300
    * - codec ports, four
      - 7,720
-     - The frame and slot decode moves into the framer and is shared by the four ports. The port configuration crosses into the bit-clock domain as one synchronized change flag instead of one synchronizer per bit. The FIFO stays at 16 entries of 27 bits.
+     - The frame and slot decode moves into the framer and is shared by the four ports. The port configuration crosses into the bit-clock domain as one synchronized flag, the enable, instead of one synchronizer per bit. A slot's sample is sent straight from the FIFO head, so the port holds no sample register. The FIFO stays at 16 entries of 27 bits, and each side registers only its Gray pointer. ``make synth`` gives 7,219 cells for the four ports after this change, which misses the budget. Each of the 432 stored bits of a FIFO takes a flop, an inverter on the flop's inverted output and a hold gate, 1,296 cells a port, and only a clock gate per entry would remove the hold gates.
      - 6,200
    * - rate estimator
      - 6,218
@@ -125,7 +125,7 @@ Before the plan, ``make synth`` gave 50,583 cells. About 2,100 of the 2,962 cell
      - 2,000
    * - framer and reset synchronizers
      - 44
-     - takes the shared frame and slot decode
+     - takes the shared frame and slot decode. ``make synth`` gives 46 cells after this change.
      - 300
    * - top level
      - 2,962
@@ -615,7 +615,7 @@ The estimator finishes a measurement within 300 cycles, waits for the product jo
 Codec port and framer
 ---------------------
 
-``bmcr_tdm_framer`` captures ``wclk_i`` on the rising edge of ``bclk_i``, detects its rising edge and keeps the 9-bit bit count of the word-clock period, which it hands to the four ports together with a pulse at bit 0. Each ``bmcr_codec_port`` derives its frame and slot from the bit count and its rate, and launches ``tdm_fsync_o`` and ``tdm_sdata_o`` from flops on the falling edge of ``bclk_i``.
+``bmcr_tdm_framer`` captures ``wclk_i`` on the rising edge of ``bclk_i``, detects its rising edge and keeps the 9-bit bit count of the period, which restarts at every edge and wraps after 512. It decodes the count once for the four ports: the bit within the slot, the first bit of every slot after slot 0, and for each rate the slot index, the first bit of a frame and whether the frame is the last of the period. With L the count of the period in play plus one, it pulses ``period_start_o`` at bit 0 after a wrap and after an edge with L of 256 or more, and ``period_cut_o`` at bit 0 after an edge with L from 24 to 255. An edge with L below 24 gives neither pulse. Each ``bmcr_codec_port`` picks the decode of its own rate and launches ``tdm_fsync_o`` and ``tdm_sdata_o`` from flops on the falling edge of ``bclk_i``.
 
 .. list-table::
    :header-rows: 1
@@ -635,28 +635,32 @@ Codec port and framer
    * - ``report_valid_o``, ``report_o``
      - out
      - core
-     - one report per word-clock edge while enabled and live
+     - one report per period start while enabled and live, ``report_o`` read only with the valid
    * - ``ctl_i``
      - in
      - core
      - port configuration, quasi-static
-   * - ``bit_count_i``, ``period_start_i``
+   * - ``frame_first_i``, ``frame_last_i``, ``slot_i``, ``slot_bit_i``, ``slot_first_i``
      - in
      - bit clock
-     - from the framer
+     - decode of the bit count, from the framer
+   * - ``period_start_i``, ``period_cut_i``
+     - in
+     - bit clock
+     - period boundaries, from the framer
    * - ``fsync_o``, ``sdata_o``
      - out
      - bit clock, falling edge
      - TDM outputs
 
-The FIFO holds 16 entries of ``bmcr_fifo_entry_t`` with Gray-coded pointers through ``bmcr_sync``. Both pointers are reset while either domain is in reset. The port keeps an expected tag, zero after reset. At bit 0 of a word-clock period:
+The FIFO holds 16 entries of ``bmcr_fifo_entry_t`` with Gray-coded pointers through ``bmcr_sync``. Both pointers are reset while either domain is in reset. A slot's sample is sent straight from the head of the FIFO, which is popped after the sample's last bit. The port keeps an expected tag, zero after reset. At a period start:
 
 * if the head entry has ``group_start`` set and the expected tag, the group starts: the entry plays in slot 0 of frame 0, the report carries the tag, and the expected tag moves on,
 * otherwise the period plays zero, the report carries the expected tag with ``missed`` set, and the expected tag moves on.
 
-At each later used slot of a started group the head must be a non-start entry, which is popped and played. Otherwise the slot and the rest of the group play zero. While a group plays zero, whether missed or cut short, the port pops and discards every entry that is not a group start with the expected tag. The report of an edge also carries ``underrun`` if the previous group had a slot that played zero after its start. The bit-clock side holds the report stable for the whole period and toggles a flag, which the core side synchronizes.
+At each later used slot of a started group the head must be a non-start entry, which is played and popped. Otherwise the slot and the rest of the group play zero. A period cut plays the rest of a started group as zero, and gives no report and leaves the expected tag. While a group plays zero, whether missed or cut short, and once its last used slot has been sent, the port pops and discards every entry that is not a group start with the expected tag. The report of a period start also carries ``underrun`` if the previous group had a slot that played zero after its start, a cut included. A cut after the last used slot was sent is no underrun. The bit-clock side holds the report stable from one period start to the next and toggles a flag, which the core side synchronizes.
 
-A disabled port pops nothing, sends no report and drives frame syncs for its rate with zero data. The bit-clock side takes a new ``ctl_i`` only after it has been stable for a whole word-clock period.
+A disabled port pops nothing, sends no report and drives frame syncs for its rate with zero data. Only the enable of ``ctl_i`` crosses through a synchronizer, reset with the bit-clock side of the port. At each period start the bit-clock side takes the synchronized enable, and while that is high it also takes rate and channel count as they stand. Rate and channel count change only while the port is disabled and at least two word-clock periods before it is enabled again, so they are stable whenever the synchronized enable is high. A reset of the core domain alone clears the synchronized enable at once, and the port keeps its rate.
 
 Registers
 ---------
@@ -694,4 +698,4 @@ The partition check runs in a small sequencer: C x D by repeated addition, then 
 Wrappers
 --------
 
-``bmcr_sync`` is a two-flop synchronizer of one bit with a reset value. ``bmcr_reset_sync`` asserts its output asynchronously and releases it after two clock edges. ``bmcr_sp_ram`` has parameters ``Words`` and ``Width``, one port with ``req_i``, ``we_i``, ``addr_i``, ``wdata_i`` and ``rdata_o`` one cycle later, and no reset of its contents. Arrays over 4,096 bits map to ASAP7 macros when ``BMCR_ASAP7`` is defined: the jitter buffer to six ``fakeram7_2048x39``, the coefficient table to two by two ``fakeram7_2048x39`` and the timestamp store to one ``fakeram7_128x64``. In simulation the model starts with random contents unless ``BMCR_RAM_ZERO`` is defined, and its read data is unknown except in the cycle after a read. ``bmcr_async_fifo`` has Gray pointers, a free-entry count on the write side and synchronous flush inputs on both sides.
+``bmcr_sync`` is a two-flop synchronizer of one bit with a reset value. ``bmcr_reset_sync`` asserts its output asynchronously and releases it after two clock edges. ``bmcr_sp_ram`` has parameters ``Words`` and ``Width``, one port with ``req_i``, ``we_i``, ``addr_i``, ``wdata_i`` and ``rdata_o`` one cycle later, and no reset of its contents. Arrays over 4,096 bits map to ASAP7 macros when ``BMCR_ASAP7`` is defined: the jitter buffer to six ``fakeram7_2048x39``, the coefficient table to two by two ``fakeram7_2048x39`` and the timestamp store to one ``fakeram7_128x64``. In simulation the model starts with random contents unless ``BMCR_RAM_ZERO`` is defined, and its read data is unknown except in the cycle after a read. ``bmcr_async_fifo`` has Gray pointers, a free-entry count on the write side and synchronous flush inputs on both sides. Each side registers only its Gray pointer and decodes the binary pointer from it for the address and the count. ``bmcr_toggle_sync`` carries a pulse to another clock domain as a toggle through ``bmcr_sync``, and its pulses must be far enough apart for each toggle to cross before the next.

@@ -38,45 +38,43 @@ module bmcr_async_fifo #(
 
   EntryT              mem_q           [Depth];
 
+  // each side keeps only its gray pointer, which is what crosses, and decodes
+  // the binary value from it for the address and the count
   logic               write_live_q;
-  logic  [CountW-1:0] write_bin_q;
   logic  [CountW-1:0] write_gray_q;
+  logic  [CountW-1:0] write_bin;
   logic  [CountW-1:0] read_gray_sync;
-  logic  [CountW-1:0] read_bin_sync;
   logic  [CountW-1:0] used;
   logic               push;
 
   logic               read_live_q;
-  logic  [CountW-1:0] read_bin_q;
   logic  [CountW-1:0] read_gray_q;
+  logic  [CountW-1:0] read_bin;
   logic  [CountW-1:0] write_gray_sync;
   logic               read_nonempty;
   logic               pop;
 
   // write side
-
-  assign read_bin_sync = to_binary(read_gray_sync);
-  assign used = write_bin_q - read_bin_sync;
+  assign write_bin = to_binary(write_gray_q);
+  assign used = write_bin - to_binary(read_gray_sync);
   assign space_o = (write_live_q && !wflush_i) ? CountW'(Depth) - used : '0;
   assign push = push_i && (space_o != '0);
 
   always_ff @(posedge wclk_i or negedge wrst_ni) begin
     if (!wrst_ni) begin
       write_live_q <= 1'b0;
-      write_bin_q  <= '0;
       write_gray_q <= '0;
     end else begin
       write_live_q <= 1'b1;
       if (push) begin
-        write_bin_q  <= write_bin_q + 1'b1;
-        write_gray_q <= to_gray(write_bin_q + 1'b1);
+        write_gray_q <= to_gray(write_bin + 1'b1);
       end
     end
   end
 
   always_ff @(posedge wclk_i) begin
     if (push) begin
-      mem_q[write_bin_q[IndexW-1:0]] <= wdata_i;
+      mem_q[write_bin[IndexW-1:0]] <= wdata_i;
     end
   end
 
@@ -90,21 +88,20 @@ module bmcr_async_fifo #(
   end
 
   // read side
+  assign read_bin = to_binary(read_gray_q);
   assign read_nonempty = read_live_q && (read_gray_q != write_gray_sync);
   assign rvalid_o = read_nonempty && !rflush_i;
-  assign rdata_o = mem_q[read_bin_q[IndexW-1:0]];
+  assign rdata_o = mem_q[read_bin[IndexW-1:0]];
   assign pop = (pop_i || rflush_i) && read_nonempty;
 
   always_ff @(posedge rclk_i or negedge rrst_ni) begin
     if (!rrst_ni) begin
       read_live_q <= 1'b0;
-      read_bin_q  <= '0;
       read_gray_q <= '0;
     end else begin
       read_live_q <= 1'b1;
       if (pop) begin
-        read_bin_q  <= read_bin_q + 1'b1;
-        read_gray_q <= to_gray(read_bin_q + 1'b1);
+        read_gray_q <= to_gray(read_bin + 1'b1);
       end
     end
   end

@@ -3,7 +3,10 @@ module bmcr_codec_port
 #(
     parameter bmcr_cfg_t Cfg = BmcrDefaultCfg,
     parameter int unsigned PeriodBits = 512,
-    localparam int unsigned BitCountW = $clog2(PeriodBits)
+    localparam int unsigned BitCountW = $clog2(PeriodBits),
+    localparam int unsigned SlotBitW = $clog2(LaneW),
+    localparam int unsigned SlotIndexW = BitCountW - SlotBitW,
+    localparam int unsigned NumRates = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,20 +21,22 @@ module bmcr_codec_port
     output bmcr_group_report_t                  report_o,
     input  bmcr_port_ctl_t                      ctl_i,
 
-    input  logic [BitCountW-1:0] bit_count_i,
-    input  logic                 period_start_i,
-    output logic                 fsync_o,
-    output logic                 sdata_o
+    input  logic [NumRates-1:0]                 frame_first_i,
+    input  logic [NumRates-1:0]                 frame_last_i,
+    input  logic [NumRates-1:0][SlotIndexW-1:0] slot_i,
+    input  logic [SlotBitW-1:0]                 slot_bit_i,
+    input  logic                                slot_first_i,
+    input  logic                                period_start_i,
+    input  logic                                period_cut_i,
+    output logic                                fsync_o,
+    output logic                                sdata_o
 );
-
-  localparam int unsigned SlotBitW = $clog2(LaneW);
-  localparam int unsigned SlotIndexW = BitCountW - SlotBitW;
-  localparam int unsigned CtlW = $bits(bmcr_port_ctl_t);
 
   typedef enum logic [1:0] {
     GroupIdle,
     GroupPlay,
-    GroupDrop
+    GroupDrop,
+    GroupDone
   } group_state_e;
 
   // resets
@@ -79,11 +84,8 @@ module bmcr_codec_port
   );
 
   // core side
-  logic               live_q;
-  logic               report_send;
-  logic               report_arrive;
-  logic               report_valid_q;
-  bmcr_group_report_t report_out_q;
+  logic live_q;
+  logic report_send;
   bmcr_group_report_t report_q;
 
   always_ff @(posedge clk_i or negedge core_side_rst_n) begin
@@ -100,130 +102,118 @@ module bmcr_codec_port
       .pulse_i      (report_send),
       .dest_clk_i   (clk_i),
       .dest_rst_ni  (core_side_rst_n),
-      .pulse_o      (report_arrive)
+      .pulse_o      (report_valid_o)
   );
 
-  // the report is held for the whole period, so it is stable when its
-  // toggle has crossed
-  always_ff @(posedge clk_i or negedge core_side_rst_n) begin
-    if (!core_side_rst_n) begin
-      report_valid_q <= 1'b0;
-      report_out_q   <= '0;
-    end else begin
-      report_valid_q <= report_arrive;
-      if (report_arrive) begin
-        report_out_q <= report_q;
-      end
-    end
-  end
-
-  assign live_o = live_q;
-  assign report_valid_o = report_valid_q;
-  assign report_o = report_out_q;
+  // the report is read straight from the bit-clock side, which holds it from
+  // one period start to the next, well past the crossing of its toggle
+  assign live_o   = live_q;
+  assign report_o = report_q;
 
   // configuration capture
-  // the synchronizers have no reset so that they hold the settled value
-  // when the bit-clock reset ends, which lets the first edge take it
-  bmcr_port_ctl_t ctl_sync;
-  bmcr_port_ctl_t ctl_last_q;
+  // only the enable is synchronized: rate and channel count change only while
+  // the port is disabled, two word-clock periods or more before the enable
+  // rises, so they are stable whenever the synchronized enable is high
+  logic           enable_sync;
+  logic           ctl_take;
   bmcr_port_ctl_t ctl_q;
   bmcr_port_ctl_t ctl;
-  logic           ctl_changed;
-  logic           ctl_quiet_q;
-  logic           ctl_take;
 
-  for (genvar b = 0; b < CtlW; b++) begin : g_ctl_sync
-    bmcr_sync u_sync (
-        .clk_i (bclk_i),
-        .rst_ni(1'b1),
-        .d_i   (ctl_i[b]),
-        .q_o   (ctl_sync[b])
-    );
+  bmcr_sync u_enable_sync (
+      .clk_i (bclk_i),
+      .rst_ni(bit_side_rst_n),
+      .d_i   (ctl_i.enable),
+      .q_o   (enable_sync)
+  );
+
+  assign ctl_take = period_start_i && enable_sync;
+
+  always_comb begin
+    ctl = ctl_q;
+    if (period_start_i) begin
+      ctl.enable = enable_sync;
+    end
+    if (ctl_take) begin
+      ctl.rate     = ctl_i.rate;
+      ctl.channels = ctl_i.channels;
+    end
   end
-
-  always_ff @(posedge bclk_i) begin
-    ctl_last_q <= ctl_sync;
-  end
-
-  assign ctl_changed = ctl_sync != ctl_last_q;
-  assign ctl_take = period_start_i && ctl_quiet_q && !ctl_changed;
-  assign ctl = ctl_take ? ctl_sync : ctl_q;
 
   always_ff @(posedge bclk_i or negedge bclk_rst_ni) begin
     if (!bclk_rst_ni) begin
-      ctl_q       <= '0;
-      ctl_quiet_q <= 1'b1;
+      ctl_q <= '0;
     end else begin
-      if (ctl_take) begin
-        ctl_q <= ctl_sync;
-      end
-      if (period_start_i) begin
-        ctl_quiet_q <= !ctl_changed;
-      end else if (ctl_changed) begin
-        ctl_quiet_q <= 1'b0;
-      end
+      ctl_q <= ctl;
     end
   end
 
-  // frame and slot position
-  logic [ BitCountW-1:0] frame_mask;
-  logic [ BitCountW-1:0] frame_bit;
+  // frame and slot position at this port's rate
   logic [SlotIndexW-1:0] slot;
-  logic [  SlotBitW-1:0] slot_bit;
-  logic                  slot_first;
+  logic                  frame_first;
+  logic                  frame_last;
   logic                  slot_used;
-  logic                  bit_zero_again;
+  logic                  slot_last;
 
   always_comb begin
     unique case (ctl.rate)
-      Rate96k:  frame_mask = BitCountW'(PeriodBits / 2 - 1);
-      Rate192k: frame_mask = BitCountW'(PeriodBits / 4 - 1);
-      default:  frame_mask = BitCountW'(PeriodBits - 1);
+      Rate96k: begin
+        slot        = slot_i[Rate96k];
+        frame_first = frame_first_i[Rate96k];
+        frame_last  = frame_last_i[Rate96k];
+      end
+      Rate192k: begin
+        slot        = slot_i[Rate192k];
+        frame_first = frame_first_i[Rate192k];
+        frame_last  = frame_last_i[Rate192k];
+      end
+      default: begin
+        slot        = slot_i[Rate48k];
+        frame_first = frame_first_i[Rate48k];
+        frame_last  = frame_last_i[Rate48k];
+      end
     endcase
+    slot_used = ChanW'(slot) < ctl.channels;
+    slot_last = frame_last && (ChanW'(slot) + 1'b1 == ctl.channels);
   end
 
-  assign frame_bit = bit_count_i & frame_mask;
-  assign slot = frame_bit[BitCountW-1:SlotBitW];
-  assign slot_bit = bit_count_i[SlotBitW-1:0];
-  assign slot_first = slot_bit == '0;
-  assign slot_used = ChanW'(slot) < ctl.channels;
-
-  // a word-clock edge that lands on bit 0 holds the count there for a
-  // second cycle, which repeats the bit and is not a new slot
-  assign bit_zero_again = (bit_count_i == '0) && !period_start_i;
-
   // group state
-  group_state_e                     state_q;
-  group_state_e                     state_d;
-  logic               [   TagW-1:0] tag_q;
-  logic               [   TagW-1:0] tag_d;
-  logic                             cut_q;
-  logic                             cut_d;
-  logic               [   TagW-1:0] play_tag;
-  logic                             head_starts;
-  logic                             head_follows;
-  logic                             head_kept;
-  logic               [SampleW-1:0] sample_q;
-  logic               [SampleW-1:0] sample_d;
-  bmcr_group_report_t               report_d;
+  group_state_e                  state_q;
+  group_state_e                  state_d;
+  logic               [TagW-1:0] tag_q;
+  logic               [TagW-1:0] tag_d;
+  logic                          cut_q;
+  logic                          cut_d;
+  logic                          hold_q;
+  logic                          hold_d;
+  logic                          play;
+  logic               [TagW-1:0] play_tag;
+  logic                          head_starts;
+  logic                          head_follows;
+  logic                          head_kept;
+  logic                          sample_end;
+  bmcr_group_report_t            report_d;
 
   assign play_tag = tag_q - 1'b1;
   assign head_starts = head_valid && head.group_start && (head.tag == tag_q);
   assign head_follows = head_valid && !head.group_start && (head.tag == play_tag);
   assign head_kept = head.group_start && (head.tag == tag_q);
+  assign sample_end = slot_bit_i == SlotBitW'(SampleW - 1);
 
+  // the sample of a slot is sent straight from the head of the fifo, which is
+  // popped after its last bit; a restart of the period within those bits is
+  // neither a start nor a cut, and the head plays again from its first bit
   always_comb begin
     state_d = state_q;
     tag_d = tag_q;
     cut_d = cut_q;
-    sample_d = sample_q;
+    hold_d = hold_q;
     report_d = report_q;
     report_send = 1'b0;
     pop = 1'b0;
 
     if (period_start_i) begin
-      sample_d = '0;
-      cut_d = 1'b0;
+      cut_d  = 1'b0;
+      hold_d = 1'b0;
       if (ctl.enable) begin
         report_send = 1'b1;
         report_d.missed = !head_starts;
@@ -231,32 +221,41 @@ module bmcr_codec_port
         report_d.underrun = cut_q;
         tag_d = tag_q + 1'b1;
         if (head_starts) begin
-          pop = 1'b1;
-          state_d = GroupPlay;
-          if (slot_used) begin
-            sample_d = head.sample;
-          end
+          state_d = slot_last ? GroupDone : GroupPlay;
+          hold_d  = 1'b1;
         end else begin
           state_d = GroupDrop;
         end
       end else begin
         state_d = GroupIdle;
       end
-    end else if (slot_first && !bit_zero_again) begin
-      sample_d = '0;
+    end else if (period_cut_i) begin
+      hold_d = 1'b0;
+      if (state_q == GroupPlay) begin
+        state_d = GroupDrop;
+        cut_d   = 1'b1;
+      end
+    end else if (slot_first_i) begin
+      hold_d = 1'b0;
       if (state_q == GroupPlay && slot_used) begin
         if (head_follows) begin
-          pop = 1'b1;
-          sample_d = head.sample;
+          hold_d = 1'b1;
+          if (slot_last) begin
+            state_d = GroupDone;
+          end
         end else begin
           state_d = GroupDrop;
           cut_d   = 1'b1;
         end
       end
+    end else if (sample_end && hold_q) begin
+      pop = 1'b1;
+      hold_d = 1'b0;
     end
 
     // drop what cannot start the expected group
-    if (state_q == GroupDrop && !period_start_i && head_valid && !head_kept) begin
+    if ((state_q == GroupDrop || state_q == GroupDone) && !hold_q && !period_start_i && head_valid
+        && !head_kept) begin
       pop = 1'b1;
     end
   end
@@ -266,13 +265,13 @@ module bmcr_codec_port
       state_q  <= GroupIdle;
       tag_q    <= '0;
       cut_q    <= 1'b0;
-      sample_q <= '0;
+      hold_q   <= 1'b0;
       report_q <= '0;
     end else begin
       state_q  <= state_d;
       tag_q    <= tag_d;
       cut_q    <= cut_d;
-      sample_q <= sample_d;
+      hold_q   <= hold_d;
       report_q <= report_d;
     end
   end
@@ -284,9 +283,10 @@ module bmcr_codec_port
   logic fsync_q;
   logic sdata_q;
 
-  assign lane = {sample_d, (LaneW - SampleW)'(0)};
-  assign fsync_d = frame_bit == '0;
-  assign sdata_d = lane[SlotBitW'(LaneW-1)-slot_bit];
+  assign play = (period_start_i || period_cut_i || slot_first_i) ? hold_d : hold_q;
+  assign fsync_d = frame_first;
+  assign lane = {head.sample, (LaneW - SampleW)'(0)};
+  assign sdata_d = play && lane[SlotBitW'(LaneW-1)-slot_bit_i];
 
   // outputs change on the falling edge, half a bit clock before the codec
   // samples them
@@ -331,10 +331,25 @@ module bmcr_codec_port
 
   a_zero_pad :
   assert property (@(posedge bclk_i) disable iff (!bclk_rst_ni)
-      slot_bit >= SlotBitW'(SampleW) |-> !sdata_d);
+      slot_bit_i >= SlotBitW'(SampleW) |-> !sdata_d);
+
+  a_hold_needs_head :
+  assert property (@(posedge bclk_i) disable iff (!bit_side_rst_n) hold_q |-> head_valid);
+
+  a_hold_ends_in_slot :
+  assert property (@(posedge bclk_i) disable iff (!bit_side_rst_n) slot_first_i |-> !hold_q);
 
   a_ctl_at_period_start :
   assert property (@(posedge bclk_i) disable iff (!bclk_rst_ni) !period_start_i |=> $stable(ctl_q));
+
+  // rate and channel count are taken only while the configuration is settled
+  a_ctl_settled :
+  assert property (@(posedge bclk_i) disable iff (!bit_side_rst_n)
+      ctl_take |-> ctl_i.enable && $stable(
+      ctl_i.rate
+  ) && $stable(
+      ctl_i.channels
+  ));
 `endif
 
 endmodule

@@ -1,13 +1,26 @@
-module bmcr_tdm_framer #(
+module bmcr_tdm_framer
+  import bmcr_pkg::*;
+#(
     parameter  int unsigned PeriodBits = 512,
-    localparam int unsigned BitCountW  = $clog2(PeriodBits)
+    localparam int unsigned BitCountW  = $clog2(PeriodBits),
+    localparam int unsigned SlotBitW   = $clog2(LaneW),
+    localparam int unsigned SlotIndexW = BitCountW - SlotBitW,
+    localparam int unsigned NumRates   = 3
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 wclk_i,
-    output logic [BitCountW-1:0] bit_count_o,
-    output logic                 period_start_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                wclk_i,
+    output logic [NumRates-1:0]                 frame_first_o,
+    output logic [NumRates-1:0]                 frame_last_o,
+    output logic [NumRates-1:0][SlotIndexW-1:0] slot_o,
+    output logic [SlotBitW-1:0]                 slot_bit_o,
+    output logic                                slot_first_o,
+    output logic                                period_start_o,
+    output logic                                period_cut_o
 );
+
+  localparam logic [BitCountW-1:0] RestartEnd = BitCountW'(SampleW - 1);
+  localparam logic [BitCountW-1:0] StartFirst = BitCountW'(PeriodBits / 2 - 1);
 
   logic                 wclk_q;
   logic                 wclk_last_q;
@@ -15,6 +28,7 @@ module bmcr_tdm_framer #(
   logic [BitCountW-1:0] count_q;
   logic [BitCountW-1:0] count_d;
   logic                 start_q;
+  logic                 cut_q;
 
   // word clock capture
   // both flops reset high so that a word clock that is already high when the
@@ -31,21 +45,42 @@ module bmcr_tdm_framer #(
 
   assign wclk_rise = wclk_q && !wclk_last_q;
 
-  // bit count
+  // bit count and period boundaries
+  // an edge less than half a period after the last one starts no group: while
+  // the first sample is still being sent it only restarts the period, later it
+  // cuts the group short
   assign count_d   = wclk_rise ? '0 : count_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
       start_q <= 1'b0;
+      cut_q   <= 1'b0;
     end else begin
       count_q <= count_d;
-      start_q <= (count_d == '0) && (count_q != '0);
+      start_q <= (count_d == '0) && (count_q >= StartFirst);
+      cut_q   <= wclk_rise && (count_q >= RestartEnd) && (count_q < StartFirst);
     end
   end
 
-  assign bit_count_o = count_q;
   assign period_start_o = start_q;
+  assign period_cut_o = cut_q;
+
+  // frame and slot decode per rate (48, 96, 192 kHz)
+  assign slot_bit_o = count_q[SlotBitW-1:0];
+  assign slot_first_o = (count_q[SlotBitW-1:0] == '0) && (count_q[BitCountW-1:SlotBitW] != '0);
+
+  assign frame_first_o[Rate48k] = count_q == '0;
+  assign frame_first_o[Rate96k] = count_q[BitCountW-2:0] == '0;
+  assign frame_first_o[Rate192k] = count_q[BitCountW-3:0] == '0;
+
+  assign frame_last_o[Rate48k] = 1'b1;
+  assign frame_last_o[Rate96k] = count_q[BitCountW-1];
+  assign frame_last_o[Rate192k] = &count_q[BitCountW-1-:2];
+
+  assign slot_o[Rate48k] = count_q[BitCountW-1:SlotBitW];
+  assign slot_o[Rate96k] = {1'b0, count_q[BitCountW-2:SlotBitW]};
+  assign slot_o[Rate192k] = {2'b0, count_q[BitCountW-3:SlotBitW]};
 
 `ifndef SYNTHESIS
   initial begin
@@ -54,15 +89,22 @@ module bmcr_tdm_framer #(
   end
 
   a_start_at_zero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) period_start_o |-> bit_count_o == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) period_start_o |-> count_q == '0);
+
+  a_cut_at_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) period_cut_o |-> count_q == '0);
 
   a_start_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) period_start_o |=> !period_start_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      period_start_o |=> !period_start_o [* PeriodBits / 2 - 1]);
+
+  a_start_or_cut :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(period_start_o && period_cut_o));
 
   // verilog_format: off
   a_count_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bit_count_o == '0 || bit_count_o == $past(bit_count_o) + 1'b1);
+      count_q == '0 || count_q == $past(count_q) + 1'b1);
   // verilog_format: on
 `endif
 

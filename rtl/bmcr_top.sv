@@ -266,21 +266,39 @@ module bmcr_top
   );
 
   // bit-clock framer
-  logic [8:0] bit_count;
-  logic period_start;
+  localparam int unsigned PeriodBits = 512;
+  localparam int unsigned NumRates = 3;
+  localparam int unsigned SlotBitW = $clog2(LaneW);
+  localparam int unsigned SlotIndexW = $clog2(PeriodBits) - SlotBitW;
 
-  bmcr_tdm_framer u_framer (
+  logic [NumRates-1:0]                 frame_first;
+  logic [NumRates-1:0]                 frame_last;
+  logic [NumRates-1:0][SlotIndexW-1:0] slot;
+  logic [SlotBitW-1:0]                 slot_bit;
+  logic                                slot_first;
+  logic                                period_start;
+  logic                                period_cut;
+
+  bmcr_tdm_framer #(
+      .PeriodBits(PeriodBits)
+  ) u_framer (
       .clk_i         (bclk_i),
       .rst_ni        (bit_rst_n),
       .wclk_i        (wclk_i),
-      .bit_count_o   (bit_count),
-      .period_start_o(period_start)
+      .frame_first_o (frame_first),
+      .frame_last_o  (frame_last),
+      .slot_o        (slot),
+      .slot_bit_o    (slot_bit),
+      .slot_first_o  (slot_first),
+      .period_start_o(period_start),
+      .period_cut_o  (period_cut)
   );
 
   // codec ports
   for (genvar p = 0; p < NumStreams; p++) begin : g_port
     bmcr_codec_port #(
-        .Cfg(Cfg)
+        .Cfg       (Cfg),
+        .PeriodBits(PeriodBits)
     ) u_port (
         .clk_i         (clk_i),
         .rst_ni        (core_rst_n),
@@ -293,8 +311,13 @@ module bmcr_top
         .report_valid_o(report_valid[p]),
         .report_o      (report[p]),
         .ctl_i         (port_ctl[p]),
-        .bit_count_i   (bit_count),
+        .frame_first_i (frame_first),
+        .frame_last_i  (frame_last),
+        .slot_i        (slot),
+        .slot_bit_i    (slot_bit),
+        .slot_first_i  (slot_first),
         .period_start_i(period_start),
+        .period_cut_i  (period_cut),
         .fsync_o       (tdm_fsync_o[p]),
         .sdata_o       (tdm_sdata_o[p])
     );
