@@ -105,7 +105,7 @@ Before the plan, ``make synth`` gave 50,583 cells. About 2,100 of the 2,962 cell
      - 6,300
    * - codec ports, four
      - 7,720
-     - The frame and slot decode moves into the framer and is shared by the four ports. The port configuration crosses into the bit-clock domain as one synchronized flag, the enable, instead of one synchronizer per bit. A slot's sample is sent straight from the FIFO head, so the port holds no sample register. The FIFO stays at 16 entries of 27 bits, and each side registers only its Gray pointer. ``make synth`` gives 7,219 cells for the four ports after this change, which misses the budget. Each of the 432 stored bits of a FIFO takes a flop, an inverter on the flop's inverted output and a hold gate, 1,296 cells a port, and only a clock gate per entry would remove the hold gates.
+     - The frame and slot decode moves into the framer and is shared by the four ports. The port configuration crosses into the bit-clock domain as one synchronized flag, the enable, instead of one synchronizer per bit. A slot's sample is sent straight from the FIFO head, so the port holds no sample register. The FIFO stays at 16 entries of 27 bits. Each entry is written through a clock gate of its own instead of a hold multiplexer per bit, and each side registers only its Gray pointer. ``make synth`` gives 3,979 cells for the four ports after this change.
      - 6,200
    * - rate estimator
      - 6,218
@@ -125,7 +125,7 @@ Before the plan, ``make synth`` gave 50,583 cells. About 2,100 of the 2,962 cell
      - 2,000
    * - framer and reset synchronizers
      - 44
-     - takes the shared frame and slot decode. ``make synth`` gives 46 cells after this change.
+     - takes the shared frame and slot decode. ``make synth`` gives 42 cells after this change.
      - 300
    * - top level
      - 2,962
@@ -698,4 +698,4 @@ The partition check runs in a small sequencer: C x D by repeated addition, then 
 Wrappers
 --------
 
-``bmcr_sync`` is a two-flop synchronizer of one bit with a reset value. ``bmcr_reset_sync`` asserts its output asynchronously and releases it after two clock edges. ``bmcr_sp_ram`` has parameters ``Words`` and ``Width``, one port with ``req_i``, ``we_i``, ``addr_i``, ``wdata_i`` and ``rdata_o`` one cycle later, and no reset of its contents. Arrays over 4,096 bits map to ASAP7 macros when ``BMCR_ASAP7`` is defined: the jitter buffer to six ``fakeram7_2048x39``, the coefficient table to two by two ``fakeram7_2048x39`` and the timestamp store to one ``fakeram7_128x64``. In simulation the model starts with random contents unless ``BMCR_RAM_ZERO`` is defined, and its read data is unknown except in the cycle after a read. ``bmcr_async_fifo`` has Gray pointers, a free-entry count on the write side and synchronous flush inputs on both sides. Each side registers only its Gray pointer and decodes the binary pointer from it for the address and the count. ``bmcr_toggle_sync`` carries a pulse to another clock domain as a toggle through ``bmcr_sync``, and its pulses must be far enough apart for each toggle to cross before the next.
+``bmcr_sync`` is a two-flop synchronizer of one bit with a reset value. ``bmcr_reset_sync`` asserts its output asynchronously and releases it after two clock edges. ``bmcr_sp_ram`` has parameters ``Words`` and ``Width``, one port with ``req_i``, ``we_i``, ``addr_i``, ``wdata_i`` and ``rdata_o`` one cycle later, and no reset of its contents. Arrays over 4,096 bits map to ASAP7 macros when ``BMCR_ASAP7`` is defined: the jitter buffer to six ``fakeram7_2048x39``, the coefficient table to two by two ``fakeram7_2048x39`` and the timestamp store to one ``fakeram7_128x64``. In simulation the model starts with random contents unless ``BMCR_RAM_ZERO`` is defined, and its read data is unknown except in the cycle after a read. ``bmcr_async_fifo`` has Gray pointers, a free-entry count on the write side and synchronous flush inputs on both sides. Each side registers only its Gray pointer and decodes the binary pointer from it for the address and the count. Each entry is written through its own clock gate: a flop on the falling edge of the write clock holds the entry's write enable, and the write clock reaches the entry only while that flop is high. The enable can change only while the clock is low, so the gated clock cannot glitch, and the entry takes the data of the push cycle on the next rising edge. A library clock-gate cell can take the place of the flop and its gate. Because the enable is sampled on the falling edge, ``push_i`` must come from flops on the rising edge of the write clock and settle within half a cycle. ``bmcr_toggle_sync`` carries a pulse to another clock domain as a toggle through ``bmcr_sync``, and its pulses must be far enough apart for each toggle to cross before the next.

@@ -36,7 +36,7 @@ module bmcr_async_fifo #(
     return binary;
   endfunction
 
-  EntryT              mem_q           [Depth];
+  EntryT              entries         [Depth];
 
   // each side keeps only its gray pointer, which is what crosses, and decodes
   // the binary value from it for the address and the count
@@ -46,6 +46,7 @@ module bmcr_async_fifo #(
   logic  [CountW-1:0] read_gray_sync;
   logic  [CountW-1:0] used;
   logic               push;
+  logic  [ Depth-1:0] writes;
 
   logic               read_live_q;
   logic  [CountW-1:0] read_gray_q;
@@ -72,10 +73,33 @@ module bmcr_async_fifo #(
     end
   end
 
-  always_ff @(posedge wclk_i) begin
-    if (push) begin
-      mem_q[write_bin[IndexW-1:0]] <= wdata_i;
+  // entries
+  // each entry is clocked through its own gate instead of holding its value
+  // through a multiplexer. the enable is taken on the falling edge, so it only
+  // changes while the clock is low and the gated clock cannot glitch, and the
+  // entry still takes the data of the push cycle on the next rising edge. this
+  // needs push_i from a rising-edge flop, settled within half a cycle.
+  for (genvar e = 0; e < Depth; e++) begin : g_entry
+    logic  write_q;
+    logic  entry_clk;
+    EntryT entry_q;
+
+    always_ff @(negedge wclk_i or negedge wrst_ni) begin
+      if (!wrst_ni) begin
+        write_q <= 1'b0;
+      end else begin
+        write_q <= push && (write_bin[IndexW-1:0] == IndexW'(e));
+      end
     end
+
+    assign entry_clk = wclk_i & write_q;
+
+    always_ff @(posedge entry_clk) begin
+      entry_q <= wdata_i;
+    end
+
+    assign entries[e] = entry_q;
+    assign writes[e]  = write_q;
   end
 
   for (genvar b = 0; b < CountW; b++) begin : g_read_sync
@@ -91,7 +115,7 @@ module bmcr_async_fifo #(
   assign read_bin = to_binary(read_gray_q);
   assign read_nonempty = read_live_q && (read_gray_q != write_gray_sync);
   assign rvalid_o = read_nonempty && !rflush_i;
-  assign rdata_o = mem_q[read_bin[IndexW-1:0]];
+  assign rdata_o = entries[read_bin[IndexW-1:0]];
   assign pop = (pop_i || rflush_i) && read_nonempty;
 
   always_ff @(posedge rclk_i or negedge rrst_ni) begin
@@ -123,6 +147,11 @@ module bmcr_async_fifo #(
 
   a_no_push_when_full :
   assert property (@(posedge wclk_i) disable iff (!wrst_ni) push_i |-> space_o != '0);
+
+  // the falling-edge enables agree with the push seen at the rising edge
+  a_entry_write :
+  assert property (@(posedge wclk_i) disable iff (!wrst_ni)
+      writes == (push ? Depth'(1) << write_bin[IndexW-1:0] : '0));
 
   a_space_range :
   assert property (@(posedge wclk_i) disable iff (!wrst_ni) write_live_q |-> used <= CountW'(Depth));
