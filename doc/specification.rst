@@ -54,9 +54,9 @@ Block structure
      - core
      - per-stream timestamp and fill loops giving the resampling ratio
    * - wrappers
-     - ``bmcr_sync``, ``bmcr_reset_sync``, ``bmcr_sp_ram``, ``bmcr_async_fifo``
+     - ``bmcr_sync``, ``bmcr_reset_sync``, ``bmcr_sp_ram``, ``bmcr_async_fifo``, ``bmcr_clock_gate``
      - any
-     - two-flop synchronizer, reset synchronizer, single-port RAM, asynchronous FIFO
+     - two-flop synchronizer, reset synchronizer, single-port RAM, asynchronous FIFO, clock gate
 
 
 Conventions
@@ -105,7 +105,7 @@ Before the plan, ``make synth`` gave 50,583 cells. About 2,100 of the 2,962 cell
      - 6,300
    * - codec ports, four
      - 7,720
-     - The frame and slot decode moves into the framer and is shared by the four ports. The port configuration crosses into the bit-clock domain as one synchronized flag, the enable, instead of one synchronizer per bit. A slot's sample is sent straight from the FIFO head, so the port holds no sample register. The FIFO stays at 16 entries of 27 bits. Each entry is written through a clock gate of its own instead of a hold multiplexer per bit, and each side registers only its Gray pointer. ``make synth`` gives 3,979 cells for the four ports after this change.
+     - The frame and slot decode moves into the framer and is shared by the four ports. The port configuration crosses into the bit-clock domain as one synchronized flag, the enable, instead of one synchronizer per bit. A slot's sample is sent straight from the FIFO head, so the port holds no sample register. The FIFO stays at 16 entries of 27 bits. Each entry is written through a clock gate of its own (``bmcr_clock_gate``) instead of a hold multiplexer per bit, and each side registers only its Gray pointer. ``make synth`` gives 4,025 cells for the four ports after this change, with the generic clock gate model.
      - 6,200
    * - rate estimator
      - 6,218
@@ -125,7 +125,7 @@ Before the plan, ``make synth`` gave 50,583 cells. About 2,100 of the 2,962 cell
      - 2,000
    * - framer and reset synchronizers
      - 44
-     - takes the shared frame and slot decode. ``make synth`` gives 42 cells after this change.
+     - takes the shared frame and slot decode. ``make synth`` gives 45 cells after this change.
      - 300
    * - top level
      - 2,962
@@ -660,7 +660,7 @@ The FIFO holds 16 entries of ``bmcr_fifo_entry_t`` with Gray-coded pointers thro
 
 At each later used slot of a started group the head must be a non-start entry, which is played and popped. Otherwise the slot and the rest of the group play zero. A period cut plays the rest of a started group as zero, and gives no report and leaves the expected tag. While a group plays zero, whether missed or cut short, and once its last used slot has been sent, the port pops and discards every entry that is not a group start with the expected tag. The report of a period start also carries ``underrun`` if the previous group had a slot that played zero after its start, a cut included. A cut after the last used slot was sent is no underrun. The bit-clock side holds the report stable from one period start to the next and toggles a flag, which the core side synchronizes.
 
-A disabled port pops nothing, sends no report and drives frame syncs for its rate with zero data. Only the enable of ``ctl_i`` crosses through a synchronizer, reset with the bit-clock side of the port. At each period start the bit-clock side takes the synchronized enable, and while that is high it also takes rate and channel count as they stand. Rate and channel count change only while the port is disabled and at least two word-clock periods before it is enabled again, so they are stable whenever the synchronized enable is high. A reset of the core domain alone clears the synchronized enable at once, and the port keeps its rate.
+A disabled port empties its FIFO through the read flush, so no group left from before the disable plays when it is enabled again. It sends no report and drives frame syncs for its rate with zero data. Only the enable of ``ctl_i`` crosses through a synchronizer, reset with the bit-clock side of the port. At each period start the bit-clock side takes the synchronized enable, and at the period start that enables the port it also takes rate and channel count as they stand. Rate and channel count change only while the port is disabled and at least two word-clock periods before it is enabled again, so they are stable when they are taken. A reset of the core domain alone clears the synchronized enable at once, and the port keeps its rate.
 
 Registers
 ---------
@@ -698,4 +698,6 @@ The partition check runs in a small sequencer: C x D by repeated addition, then 
 Wrappers
 --------
 
-``bmcr_sync`` is a two-flop synchronizer of one bit with a reset value. ``bmcr_reset_sync`` asserts its output asynchronously and releases it after two clock edges. ``bmcr_sp_ram`` has parameters ``Words`` and ``Width``, one port with ``req_i``, ``we_i``, ``addr_i``, ``wdata_i`` and ``rdata_o`` one cycle later, and no reset of its contents. Arrays over 4,096 bits map to ASAP7 macros when ``BMCR_ASAP7`` is defined: the jitter buffer to six ``fakeram7_2048x39``, the coefficient table to two by two ``fakeram7_2048x39`` and the timestamp store to one ``fakeram7_128x64``. In simulation the model starts with random contents unless ``BMCR_RAM_ZERO`` is defined, and its read data is unknown except in the cycle after a read. ``bmcr_async_fifo`` has Gray pointers, a free-entry count on the write side and synchronous flush inputs on both sides. Each side registers only its Gray pointer and decodes the binary pointer from it for the address and the count. Each entry is written through its own clock gate: a flop on the falling edge of the write clock holds the entry's write enable, and the write clock reaches the entry only while that flop is high. The enable can change only while the clock is low, so the gated clock cannot glitch, and the entry takes the data of the push cycle on the next rising edge. A library clock-gate cell can take the place of the flop and its gate. Because the enable is sampled on the falling edge, ``push_i`` must come from flops on the rising edge of the write clock and settle within half a cycle. ``bmcr_toggle_sync`` carries a pulse to another clock domain as a toggle through ``bmcr_sync``, and its pulses must be far enough apart for each toggle to cross before the next.
+``bmcr_sync`` is a two-flop synchronizer of one bit with a reset value. ``bmcr_reset_sync`` asserts its output asynchronously and releases it after two clock edges. ``bmcr_sp_ram`` has parameters ``Words`` and ``Width``, one port with ``req_i``, ``we_i``, ``addr_i``, ``wdata_i`` and ``rdata_o`` one cycle later, and no reset of its contents. Arrays over 4,096 bits map to ASAP7 macros when ``BMCR_ASAP7`` is defined: the jitter buffer to six ``fakeram7_2048x39``, the coefficient table to two by two ``fakeram7_2048x39`` and the timestamp store to one ``fakeram7_128x64``. In simulation the model starts with random contents unless ``BMCR_RAM_ZERO`` is defined, and its read data is unknown except in the cycle after a read. ``bmcr_async_fifo`` has Gray pointers, a free-entry count on the write side and synchronous flush inputs on both sides. Each side registers only its Gray pointer and decodes the binary pointer from it for the address and the count. Each entry is clocked through its own ``bmcr_clock_gate``, enabled in the push cycle, so the entry takes the data of the push cycle on the rising edge that ends it and needs no hold multiplexer. ``push_i`` must come from flops on the rising edge of the write clock and settle within half a cycle.
+
+``bmcr_clock_gate`` passes a rising edge of ``clk_i`` to ``clk_o`` when ``enable_i`` was high in the cycle that the edge ends. Its generic model holds the enable in a flop on the falling edge, which changes only while the clock is low, so the gated clock cannot glitch. The flop has no reset, and its user keeps the enable low through reset. With ``BMCR_ASAP7_CLOCK_GATE`` defined it is the library's integrated clock gate ``ICGx1_ASAP7_75t_R`` with its test enable low. ``bmcr_toggle_sync`` carries a pulse to another clock domain as a toggle through ``bmcr_sync``, and its pulses must be far enough apart for each toggle to cross before the next.

@@ -3,6 +3,7 @@ rtl/bmcr_sync.sv
 rtl/bmcr_reset_sync.sv
 rtl/bmcr_toggle_sync.sv
 rtl/bmcr_sp_ram.sv
+rtl/bmcr_clock_gate.sv
 rtl/bmcr_async_fifo.sv
 rtl/bmcr_timebase.sv
 rtl/bmcr_ingress_fifo.sv

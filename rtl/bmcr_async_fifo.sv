@@ -74,32 +74,28 @@ module bmcr_async_fifo #(
   end
 
   // entries
-  // each entry is clocked through its own gate instead of holding its value
-  // through a multiplexer. the enable is taken on the falling edge, so it only
-  // changes while the clock is low and the gated clock cannot glitch, and the
-  // entry still takes the data of the push cycle on the next rising edge. this
-  // needs push_i from a rising-edge flop, settled within half a cycle.
+  // each entry takes its own gated clock instead of holding its value through
+  // a multiplexer per bit; the gate opens for the rising edge that ends the
+  // push cycle, so the entry takes the same data as a plain write would. the
+  // gate's generic model samples the enable on the falling edge, so push_i
+  // must come from a flop and settle within half a cycle.
   for (genvar e = 0; e < Depth; e++) begin : g_entry
-    logic  write_q;
     logic  entry_clk;
     EntryT entry_q;
 
-    always_ff @(negedge wclk_i or negedge wrst_ni) begin
-      if (!wrst_ni) begin
-        write_q <= 1'b0;
-      end else begin
-        write_q <= push && (write_bin[IndexW-1:0] == IndexW'(e));
-      end
-    end
+    assign writes[e] = push && (write_bin[IndexW-1:0] == IndexW'(e));
 
-    assign entry_clk = wclk_i & write_q;
+    bmcr_clock_gate u_gate (
+        .clk_i   (wclk_i),
+        .enable_i(writes[e]),
+        .clk_o   (entry_clk)
+    );
 
     always_ff @(posedge entry_clk) begin
       entry_q <= wdata_i;
     end
 
     assign entries[e] = entry_q;
-    assign writes[e]  = write_q;
   end
 
   for (genvar b = 0; b < CountW; b++) begin : g_read_sync
@@ -148,10 +144,8 @@ module bmcr_async_fifo #(
   a_no_push_when_full :
   assert property (@(posedge wclk_i) disable iff (!wrst_ni) push_i |-> space_o != '0);
 
-  // the falling-edge enables agree with the push seen at the rising edge
-  a_entry_write :
-  assert property (@(posedge wclk_i) disable iff (!wrst_ni)
-      writes == (push ? Depth'(1) << write_bin[IndexW-1:0] : '0));
+  a_one_write :
+  assert property (@(posedge wclk_i) disable iff (!wrst_ni) $onehot0(writes));
 
   a_space_range :
   assert property (@(posedge wclk_i) disable iff (!wrst_ni) write_live_q |-> used <= CountW'(Depth));

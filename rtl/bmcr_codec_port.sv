@@ -61,7 +61,10 @@ module bmcr_codec_port
   );
 
   // fifo
+  // a disabled port empties its fifo, so no group left from before the
+  // disable can play when the port is enabled again
   logic             pop;
+  logic             flush;
   logic             head_valid;
   bmcr_fifo_entry_t head;
 
@@ -77,7 +80,7 @@ module bmcr_codec_port
       .space_o (space_o),
       .rclk_i  (bclk_i),
       .rrst_ni (bit_side_rst_n),
-      .rflush_i(1'b0),
+      .rflush_i(flush),
       .pop_i   (pop),
       .rvalid_o(head_valid),
       .rdata_o (head)
@@ -113,7 +116,7 @@ module bmcr_codec_port
   // configuration capture
   // only the enable is synchronized: rate and channel count change only while
   // the port is disabled, two word-clock periods or more before the enable
-  // rises, so they are stable whenever the synchronized enable is high
+  // rises, and they are taken once, at the period start that enables the port
   logic           enable_sync;
   logic           ctl_take;
   bmcr_port_ctl_t ctl_q;
@@ -126,7 +129,7 @@ module bmcr_codec_port
       .q_o   (enable_sync)
   );
 
-  assign ctl_take = period_start_i && enable_sync;
+  assign ctl_take = period_start_i && enable_sync && !ctl_q.enable;
 
   always_comb begin
     ctl = ctl_q;
@@ -194,6 +197,7 @@ module bmcr_codec_port
   bmcr_group_report_t            report_d;
 
   assign play_tag = tag_q - 1'b1;
+  assign flush = state_q == GroupIdle;
   assign head_starts = head_valid && head.group_start && (head.tag == tag_q);
   assign head_follows = head_valid && !head.group_start && (head.tag == play_tag);
   assign head_kept = head.group_start && (head.tag == tag_q);
