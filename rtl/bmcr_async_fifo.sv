@@ -36,48 +36,66 @@ module bmcr_async_fifo #(
     return binary;
   endfunction
 
-  EntryT              mem_q           [Depth];
+  EntryT              entries         [Depth];
 
+  // each side keeps only its gray pointer, which is what crosses, and decodes
+  // the binary value from it for the address and the count
   logic               write_live_q;
-  logic  [CountW-1:0] write_bin_q;
   logic  [CountW-1:0] write_gray_q;
+  logic  [CountW-1:0] write_bin;
   logic  [CountW-1:0] read_gray_sync;
-  logic  [CountW-1:0] read_bin_sync;
   logic  [CountW-1:0] used;
   logic               push;
+  logic  [ Depth-1:0] writes;
 
   logic               read_live_q;
-  logic  [CountW-1:0] read_bin_q;
   logic  [CountW-1:0] read_gray_q;
+  logic  [CountW-1:0] read_bin;
   logic  [CountW-1:0] write_gray_sync;
   logic               read_nonempty;
   logic               pop;
 
   // write side
-
-  assign read_bin_sync = to_binary(read_gray_sync);
-  assign used = write_bin_q - read_bin_sync;
+  assign write_bin = to_binary(write_gray_q);
+  assign used = write_bin - to_binary(read_gray_sync);
   assign space_o = (write_live_q && !wflush_i) ? CountW'(Depth) - used : '0;
   assign push = push_i && (space_o != '0);
 
   always_ff @(posedge wclk_i or negedge wrst_ni) begin
     if (!wrst_ni) begin
       write_live_q <= 1'b0;
-      write_bin_q  <= '0;
       write_gray_q <= '0;
     end else begin
       write_live_q <= 1'b1;
       if (push) begin
-        write_bin_q  <= write_bin_q + 1'b1;
-        write_gray_q <= to_gray(write_bin_q + 1'b1);
+        write_gray_q <= to_gray(write_bin + 1'b1);
       end
     end
   end
 
-  always_ff @(posedge wclk_i) begin
-    if (push) begin
-      mem_q[write_bin_q[IndexW-1:0]] <= wdata_i;
+  // entries
+  // each entry takes its own gated clock instead of holding its value through
+  // a multiplexer per bit; the gate opens for the rising edge that ends the
+  // push cycle, so the entry takes the same data as a plain write would. the
+  // gate's generic model samples the enable on the falling edge, so push_i
+  // must come from a flop and settle within half a cycle.
+  for (genvar e = 0; e < Depth; e++) begin : g_entry
+    logic  entry_clk;
+    EntryT entry_q;
+
+    assign writes[e] = push && (write_bin[IndexW-1:0] == IndexW'(e));
+
+    bmcr_clock_gate u_gate (
+        .clk_i   (wclk_i),
+        .enable_i(writes[e]),
+        .clk_o   (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      entry_q <= wdata_i;
     end
+
+    assign entries[e] = entry_q;
   end
 
   for (genvar b = 0; b < CountW; b++) begin : g_read_sync
@@ -90,21 +108,20 @@ module bmcr_async_fifo #(
   end
 
   // read side
+  assign read_bin = to_binary(read_gray_q);
   assign read_nonempty = read_live_q && (read_gray_q != write_gray_sync);
   assign rvalid_o = read_nonempty && !rflush_i;
-  assign rdata_o = mem_q[read_bin_q[IndexW-1:0]];
+  assign rdata_o = entries[read_bin[IndexW-1:0]];
   assign pop = (pop_i || rflush_i) && read_nonempty;
 
   always_ff @(posedge rclk_i or negedge rrst_ni) begin
     if (!rrst_ni) begin
       read_live_q <= 1'b0;
-      read_bin_q  <= '0;
       read_gray_q <= '0;
     end else begin
       read_live_q <= 1'b1;
       if (pop) begin
-        read_bin_q  <= read_bin_q + 1'b1;
-        read_gray_q <= to_gray(read_bin_q + 1'b1);
+        read_gray_q <= to_gray(read_bin + 1'b1);
       end
     end
   end
@@ -126,6 +143,9 @@ module bmcr_async_fifo #(
 
   a_no_push_when_full :
   assert property (@(posedge wclk_i) disable iff (!wrst_ni) push_i |-> space_o != '0);
+
+  a_one_write :
+  assert property (@(posedge wclk_i) disable iff (!wrst_ni) $onehot0(writes));
 
   a_space_range :
   assert property (@(posedge wclk_i) disable iff (!wrst_ni) write_live_q |-> used <= CountW'(Depth));
