@@ -364,7 +364,7 @@ Stream s has its registers at 0x100 + 0x40 s.
    * - 0x20
      - ``STATE``
      - RO
-     - [2:0] ``STATE`` (0 disabled, 1 waiting, 2 aligning, 3 playing, 4 muted), [4] ``LOCK``
+     - [2:0] ``STATE`` (0 disabled, 1 waiting, 2 aligning, 3 playing, 4 muted), [4] ``LOCK``, [10:8] ``REFUSAL`` (reason of the latest refused commit, see Commit)
    * - 0x24
      - ``FILL``
      - RO
@@ -399,11 +399,31 @@ Reads of a shadow register return the shadow. The counters are 32 bits, stop at 
 Commit
 ~~~~~~
 
-A commit copies a stream's shadow into its active configuration after a partition check. The 0-to-1 write of ``CTRL.ENABLE`` commits all four streams and ``REF_SELECT`` at once, so a driver that loads the coefficients, writes each stream, selects the reference, sets the gains and then enables needs no other write. While ``ENABLE`` is high, ``COMMIT`` commits streams one at a time. A second commit of a stream whose earlier commit still waits replaces the waiting one. ``COMMIT`` while ``ENABLE`` is low does nothing. Writing ``ENABLE`` low stops every stream and keeps the active configurations. ``STATUS.ENABLED`` and the streams follow ``ENABLE`` once the enable commit has finished, while ``CTRL.ENABLE`` reads back the written bit. ``REF_SELECT`` takes effect at the write that commits it.
+A commit copies a stream's shadow into its active configuration after a partition check. The 0-to-1 write of ``CTRL.ENABLE`` commits all four streams and ``REF_SELECT`` at once, so a driver that loads the coefficients, writes each stream, selects the reference, sets the gains and then enables needs no other write. While ``ENABLE`` is high, ``COMMIT`` commits the streams whose bits are set. A second commit of a stream whose earlier commit still waits replaces the waiting one. ``COMMIT`` while ``ENABLE`` is low does nothing. Writing ``ENABLE`` low stops every stream and keeps the active configurations. ``STATUS.ENABLED`` and the streams follow ``ENABLE`` once the enable commit has finished, while ``CTRL.ENABLE`` reads back the written bit. ``REF_SELECT`` takes effect at the write that commits it.
 
-The streams of the enable commit are checked in order, each against the enabled streams already checked in it. The check refuses an enabled stream whose partition does not fit: base + C x D beyond 12,288 words, an overlap with another enabled stream's partition, D less than ``FILL_TARGET`` + 64 + ``PACKET_FRAMES``, or a channel count of 0 or above 16 x 48 kHz / R, or a ``RATE`` of 3. A refused stream keeps its old active configuration and sets ``COMMIT_ERROR``. A disabled stream always passes. ``STATUS.COMMIT_BUSY`` is high while checks run, which takes at most 80 cycles.
+The check passes a disabled stream. It refuses an enabled stream for the first of these reasons that applies, where C is the channel count, D the ring depth and R the rate:
 
-A committed stream restarts. Its ingress state takes the new configuration at the next packet boundary and its playout at its next group boundary. It then waits for data.
+.. list-table::
+   :header-rows: 1
+
+   * - ``REFUSAL``
+     - reason
+   * - 1
+     - ``RATE`` is 3
+   * - 2
+     - C is 0 or above 16 x 48 kHz / R
+   * - 3
+     - D is less than ``FILL_TARGET`` + 64 + ``PACKET_FRAMES``
+   * - 4
+     - base + C x D is beyond 12,288 words
+   * - 5
+     - the partition shares a word with the partition of another enabled stream
+
+An accepted commit copies the shadow and clears ``STATE.REFUSAL``. A refused commit stops the stream: its active enable goes low and its other active fields stay, so it holds no partition, and its ingress and port behave as for a disabled stream. The refusal also sets ``STATE.REFUSAL`` to its reason and sets ``COMMIT_ERROR``.
+
+The enable commit checks streams 0 to 3 in order, each against the streams accepted before it in the same commit. ``COMMIT`` checks the named streams in order 0 to 3, each against the active configuration of every other stream as it stands at its turn, so a stream checked earlier in the same commit counts with its outcome, its new configuration or stopped. After every commit no two enabled streams have partitions that share a word. ``STATUS.COMMIT_BUSY`` is high while checks run, which takes at most 80 cycles.
+
+A committed stream restarts. Its ingress state takes the new configuration at the next packet boundary and its playout at its next group boundary. An accepted stream then waits for data.
 
 Coefficient table
 ~~~~~~~~~~~~~~~~~

@@ -689,7 +689,9 @@ Registers
      - from the units
      - events and status
 
-The partition check runs in a small sequencer: C x D by repeated addition, then the fit and overlap tests against every other enabled active stream, one stream a few cycles at a time. The global 0-to-1 enable checks the four shadows in order, so overlaps between new partitions are tested against the ones already accepted.
+The partition check runs in a small sequencer: C x D by repeated addition, then the fit and overlap tests against every other enabled active stream, one stream a few cycles at a time. The global 0-to-1 enable checks the four shadows in order, and a stream that the enable commit has not checked yet takes no part in the overlap tests, so overlaps between new partitions are tested against the ones already accepted. The sequencer keeps the end of every accepted partition next to the active configuration for the overlap tests.
+
+A refusal clears the stream's active enable, keeps its other active fields, records the reason for ``STATE.REFUSAL`` and pulses ``restart_o`` as an accepted commit does, so the ingress and the scheduler take the disabled configuration at their next boundary. An assertion at the end of ``bmcr_regs_commit`` checks that no two enabled active partitions share a word, leaving out a stream that still waits for its check in the enable commit.
 
 Wrappers
 --------

@@ -42,6 +42,7 @@ module bmcr_regs
   localparam int unsigned StreamWordW = 4;
   localparam int unsigned GlobalWords = 2 ** GlobalWordW;
   localparam int unsigned StreamWords = 2 ** StreamWordW;
+  localparam int unsigned RefusalW = 3;
 
   // global offsets
   localparam logic [ApbAddrW-1:0] AddrId = 12'h000;
@@ -218,6 +219,7 @@ module bmcr_regs
   logic sweep;
   logic [NumStreams-1:0] restart;
   logic [NumStreams-1:0] refuse;
+  logic [RefusalW-1:0] refusal[NumStreams];
   logic commit_busy;
   logic sweep_busy;
 
@@ -232,6 +234,7 @@ module bmcr_regs
       .active_o    (active),
       .restart_o   (restart),
       .refuse_o    (refuse),
+      .refusal_o   (refusal),
       .busy_o      (commit_busy),
       .sweep_busy_o(sweep_busy)
   );
@@ -576,6 +579,7 @@ module bmcr_regs
         .ingress_evt_i(ingress_evt_i[s]),
         .sched_evt_i  (sched_evt_i[s]),
         .refuse_i     (refuse[s]),
+        .refusal_i    (refusal[s]),
         .status_i     (status_i[s]),
         .locked_i     (rate_locked_i[s]),
         .lock_change_i(rate_lock_change_i[s]),

@@ -1,7 +1,8 @@
 module bmcr_regs_commit
   import bmcr_pkg::*;
 #(
-    parameter bmcr_cfg_t Cfg = BmcrDefaultCfg
+    parameter  bmcr_cfg_t   Cfg      = BmcrDefaultCfg,
+    localparam int unsigned RefusalW = 3
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -11,6 +12,7 @@ module bmcr_regs_commit
     output bmcr_stream_ctl_t                  active_o    [NumStreams],
     output logic             [NumStreams-1:0] restart_o,
     output logic             [NumStreams-1:0] refuse_o,
+    output logic             [  RefusalW-1:0] refusal_o   [NumStreams],
     output logic                              busy_o,
     output logic                              sweep_busy_o
 );
@@ -23,6 +25,16 @@ module bmcr_regs_commit
   localparam logic [ChanW-1:0] MaxChannels48k = ChanW'(16);
   localparam logic [ChanW-1:0] MaxChannels96k = ChanW'(8);
   localparam logic [ChanW-1:0] MaxChannels192k = ChanW'(4);
+
+  // refusal reasons, the first that applies
+  typedef enum logic [RefusalW-1:0] {
+    RefuseNone     = 3'd0,
+    RefuseRate     = 3'd1,
+    RefuseChannels = 3'd2,
+    RefuseDepth    = 3'd3,
+    RefuseFit      = 3'd4,
+    RefuseOverlap  = 3'd5
+  } refusal_e;
 
   typedef enum logic [1:0] {
     SeqIdle,
@@ -43,6 +55,7 @@ module bmcr_regs_commit
   logic [EndW-1:0] active_end_q[NumStreams];
   logic [NumStreams-1:0] restart_q;
   logic [NumStreams-1:0] refuse_q;
+  refusal_e refusal_q[NumStreams];
 
   function automatic logic channels_ok(logic [ChanW-1:0] channels, bmcr_rate_e rate);
     logic [ChanW-1:0] limit;
@@ -78,6 +91,7 @@ module bmcr_regs_commit
   logic fit_ok;
   logic depth_ok;
   logic [NumStreams-1:0] overlap;
+  refusal_e refusal;
   logic accept;
 
   assign depth_needed = NeedW'(work_q.fill_target) + TapMargin + NeedW'(work_q.packet_frames);
@@ -91,9 +105,24 @@ module bmcr_regs_commit
     end
   end
 
-  assign accept = !work_q.enable || (channels_ok(
-      work_q.channels, work_q.rate
-  ) && fit_ok && depth_ok && (overlap == '0));
+  always_comb begin
+    refusal = RefuseNone;
+    if (!work_q.enable) begin
+      refusal = RefuseNone;
+    end else if (work_q.rate == bmcr_rate_e'(2'd3)) begin
+      refusal = RefuseRate;
+    end else if (!channels_ok(work_q.channels, work_q.rate)) begin
+      refusal = RefuseChannels;
+    end else if (!depth_ok) begin
+      refusal = RefuseDepth;
+    end else if (!fit_ok) begin
+      refusal = RefuseFit;
+    end else if (overlap != '0) begin
+      refusal = RefuseOverlap;
+    end
+  end
+
+  assign accept = refusal == RefuseNone;
 
   // sequencer
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -169,16 +198,20 @@ module bmcr_regs_commit
       for (int s = 0; s < NumStreams; s++) begin
         active_q[s] <= '0;
         active_end_q[s] <= '0;
+        refusal_q[s] <= RefuseNone;
       end
     end else begin
       restart_q <= '0;
       refuse_q  <= '0;
+      // a refused stream stops and gives up its partition, so the restart goes out either way
       if (state_q == SeqDecide) begin
+        restart_q[current_q] <= 1'b1;
+        refusal_q[current_q] <= refusal;
         if (accept) begin
           active_q[current_q] <= work_q;
           active_end_q[current_q] <= EndW'(span_end_q);
-          restart_q[current_q] <= 1'b1;
         end else begin
+          active_q[current_q].enable <= 1'b0;
           refuse_q[current_q] <= 1'b1;
         end
       end
@@ -188,14 +221,31 @@ module bmcr_regs_commit
   assign active_o = active_q;
   assign restart_o = restart_q;
   assign refuse_o = refuse_q;
-  assign busy_o = (state_q != SeqIdle) || (pending_q != '0) || (restart_q != '0) ||
-      (refuse_q != '0);
+  assign busy_o = (state_q != SeqIdle) || (pending_q != '0) || (restart_q != '0);
   assign sweep_busy_o = fresh_q != '0;
 
+  for (genvar s = 0; s < NumStreams; s++) begin : g_refusal
+    assign refusal_o[s] = refusal_q[s];
+  end
+
 `ifndef SYNTHESIS
+  logic [NumStreams-1:0] enabled;
+
+  always_comb begin
+    for (int s = 0; s < NumStreams; s++) begin
+      enabled[s] = active_q[s].enable;
+    end
+  end
+
   // verilog_format: off
   a_one_commit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(restart_q | refuse_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(restart_q));
+
+  a_refusal_restarts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (refuse_q & ~restart_q) == '0);
+
+  a_refused_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (refuse_q & enabled) == '0);
 
   a_check_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -212,6 +262,16 @@ module bmcr_regs_commit
   a_accepted_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       restart_q != '0 |-> !active_q[current_q].enable || SpanW'(active_end_q[current_q]) <= BufWords);
+
+  // no two enabled partitions share a word, except one still waiting for its enable commit check
+  for (genvar i = 0; i < NumStreams; i++) begin : g_apart_first
+    for (genvar j = i + 1; j < NumStreams; j++) begin : g_apart_second
+      a_partitions_apart :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          enabled[i] && enabled[j] && !fresh_q[i] && !fresh_q[j] |->
+          active_end_q[i] <= EndW'(active_q[j].base) || active_end_q[j] <= EndW'(active_q[i].base));
+    end
+  end
   // verilog_format: on
 `endif
 

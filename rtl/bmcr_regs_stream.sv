@@ -1,8 +1,9 @@
 module bmcr_regs_stream
   import bmcr_pkg::*;
 #(
-    parameter  int unsigned WordW = 4,
-    localparam int unsigned Words = 2 ** WordW
+    parameter  int unsigned WordW    = 4,
+    localparam int unsigned Words    = 2 ** WordW,
+    localparam int unsigned RefusalW = 3
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -13,6 +14,7 @@ module bmcr_regs_stream
     input  bmcr_ingress_evt_t                    ingress_evt_i,
     input  bmcr_sched_evt_t                      sched_evt_i,
     input  logic                                 refuse_i,
+    input  logic                [  RefusalW-1:0] refusal_i,
     input  bmcr_stream_status_t                  status_i,
     input  logic                                 locked_i,
     input  logic                                 lock_change_i,
@@ -28,6 +30,7 @@ module bmcr_regs_stream
   localparam int unsigned CfgChannelsLsb = 8;
   localparam int unsigned CfgRateLsb = 16;
   localparam int unsigned StateLockBit = 4;
+  localparam int unsigned StateRefusalLsb = 8;
 
   // word offsets within the stream page
   localparam logic [WordW-1:0] WordCfg = 4'h0;
@@ -76,7 +79,8 @@ module bmcr_regs_stream
     words_o[WordPacketFrames] = ApbDataW'(shadow_q.packet_frames);
     words_o[WordLatency] = shadow_q.latency_ns;
     words_o[WordEventEnable] = ApbDataW'(event_enable_q);
-    words_o[WordState] = ApbDataW'(status_i.state) | (ApbDataW'(locked_i) << StateLockBit);
+    words_o[WordState] = ApbDataW'(status_i.state) | (ApbDataW'(locked_i) << StateLockBit) |
+        (ApbDataW'(refusal_i) << StateRefusalLsb);
     words_o[WordFill] = status_i.fill;
     words_o[WordRatio] = ApbDataW'(status_i.ratio - RatioOne);
     words_o[WordPhaseError] = phase_error_i;
