@@ -394,7 +394,7 @@ Stream s has its registers at 0x100 + 0x40 s.
      - W1C
      - [0] ``LATE``, [1] ``MISSING``, [2] ``DISCONT``, [3] ``MALFORMED``, [4] ``OVERRUN``, [5] ``UNDERRUN``, [6] ``PORT_UNDERRUN``, [7] ``GROUP_MISSED``, [8] ``LOCK_CHANGE``, [9] ``COMMIT_ERROR``
 
-Reads of a shadow register return the shadow. The counters are 32 bits, stop at their maximum, and are cleared by a write of any value, which completes without ``pslverr``. ``FILL`` is the commit index minus the playout read position. ``RATIO``, ``PHASE_ERROR`` and ``LOCK`` read zero while the stream is not resampled.
+Reads of a shadow register return the shadow. The counters are 32 bits, stop at their maximum, and are cleared by a write of any value, which completes without ``pslverr``. A counter shows an event at most 24 cycles after the event. ``FILL`` is the commit index minus the playout read position. ``RATIO``, ``PHASE_ERROR`` and ``LOCK`` read zero while the stream is not resampled.
 
 Commit
 ~~~~~~
@@ -421,7 +421,9 @@ The check passes a disabled stream. It refuses an enabled stream for the first o
 
 An accepted commit copies the shadow and clears ``STATE.REFUSAL``. A refused commit stops the stream: its active enable goes low and its other active fields stay, so it holds no partition, and its ingress and port behave as for a disabled stream. The refusal also sets ``STATE.REFUSAL`` to its reason and sets ``COMMIT_ERROR``.
 
-The enable commit checks streams 0 to 3 in order, each against the streams accepted before it in the same commit. ``COMMIT`` checks the named streams in order 0 to 3, each against the active configuration of every other stream as it stands at its turn, so a stream checked earlier in the same commit counts with its outcome, its new configuration or stopped. After every commit no two enabled streams have partitions that share a word. ``STATUS.COMMIT_BUSY`` is high while checks run, which takes at most 80 cycles.
+The enable commit checks streams 0 to 3 in order, each against the streams accepted before it in the same commit. ``COMMIT`` checks the named streams in order 0 to 3, each against the active configuration of every other stream as it stands at its turn, so a stream checked earlier in the same commit counts with its outcome, its new configuration or stopped. After every commit no two enabled streams have partitions that share a word.
+
+Streams are checked one at a time, and each turn takes 12 cycles. A stream's turn takes a copy of its shadow, and both the check and the copy into the active configuration use it. When no check runs, the first turn starts in the cycle after the access phase of the commit write. While streams wait, each turn starts 12 cycles after the one before, and the lowest-numbered waiting stream goes next. A shadow write whose access phase ends before the cycle in which its stream's turn starts is used by that turn, and a later one waits for the next commit. So with the access phase of the commit write in cycle 0 and no earlier check running, the k-th stream checked (k from 0 to 3) uses the shadow writes whose access phase is in cycle 12 k or earlier. ``STATUS.COMMIT_BUSY`` is high from the cycle after the commit write until the last turn has ended and its restart has gone out, at most 80 cycles.
 
 A committed stream restarts. Its ingress state takes the new configuration at the next packet boundary and its playout at its next group boundary. An accepted stream then waits for data.
 
@@ -445,10 +447,12 @@ Requests that meet
      - outcome
    * - hardware sets a W1C bit in the cycle that a write clears it
      - the bit stays set
-   * - a counter increments in the cycle that a write clears it
-     - the counter reads one
-   * - a shadow register is written while its stream's commit check runs
-     - the check uses the shadow as it was at the commit write
+   * - a counter's event and a write that clears that counter
+     - an event in the cycle of the write's access phase is counted after the clear, so the counter reads one. An event in an earlier cycle is cleared with the count, even where the counter has not shown it yet.
+   * - events of several counters in one cycle
+     - every event is counted once
+   * - a shadow register is written while its stream's commit waits or is checked
+     - the commit uses the write only if the write's access phase ends before the stream's turn starts (see Commit), otherwise the next commit takes it
    * - ``COMMIT`` names a stream whose check is still running
      - the second commit runs after the first
    * - a coefficient access while the resampler runs a job

@@ -689,9 +689,11 @@ Registers
      - from the units
      - events and status
 
-The partition check runs in a small sequencer: C x D by repeated addition, then the fit and overlap tests against every other enabled active stream, one stream a few cycles at a time. The global 0-to-1 enable checks the four shadows in order, and a stream that the enable commit has not checked yet takes no part in the overlap tests, so overlaps between new partitions are tested against the ones already accepted. The sequencer keeps the end of every accepted partition next to the active configuration for the overlap tests.
+The register file keeps one shadow and one active copy of each stream configuration. An access is decoded in its setup phase, which also decides ``pslverr``, and the addressed word is selected from the captured address in the access phase, so every register access completes in its first access cycle.
 
-A refusal clears the stream's active enable, keeps its other active fields, records the reason for ``STATE.REFUSAL`` and pulses ``restart_o`` as an accepted commit does, so the ingress and the scheduler take the disabled configuration at their next boundary. An assertion at the end of ``bmcr_regs_commit`` checks that no two enabled active partitions share a word, leaving out a stream that still waits for its check in the enable commit.
+The partition check runs in a sequencer with one work copy of a stream configuration, one accumulator and one pair of comparators. A turn takes 12 cycles: the work copy is loaded from the shadow, base + C x D is formed in six cycles by doubling and adding over the five bits of C, the partition is compared with each other stream's active partition in four cycles, and the last cycle writes the active copy from the work copy or clears the active enable. The end of every accepted partition is kept next to its active configuration for the overlap tests. A stream that the enable commit has not checked yet takes no part in them. A refusal keeps the other active fields, records the reason for ``STATE.REFUSAL`` and pulses ``restart_o`` as an accepted commit does, so the ingress and the scheduler take the disabled configuration at their next boundary. An assertion at the end of ``bmcr_regs_commit`` checks that no two enabled active partitions share a word, leaving out streams that still wait for their turn in the enable commit.
+
+The twelve late, missing and discontinuity counters sit in one array with one saturating incrementer, and each counter has a pending flag for an event not yet added. In each cycle the incrementer serves one counter: a pending counter that has a new event first, then the lowest pending counter, then a new event. A counter read takes the incrementer's operand select in its access phase and serves its own counter if that one waits. A clear sets the counter to the event of its own cycle and drops the pending flag. No event is lost while counted events come at most one in two cycles, which the ingress keeps because it decides a packet in five cycles at the fastest. An assertion checks that no counter gets an event while an earlier one still waits.
 
 Wrappers
 --------

@@ -38,11 +38,11 @@ module bmcr_regs
   localparam int unsigned GlobalIrqW = 2;
   localparam logic [ApbDataW-1:0] IdValue = 32'h424D_4352;
   localparam int unsigned WordLsb = 2;
-  localparam int unsigned GlobalWordW = 5;
   localparam int unsigned StreamWordW = 4;
-  localparam int unsigned GlobalWords = 2 ** GlobalWordW;
   localparam int unsigned StreamWords = 2 ** StreamWordW;
   localparam int unsigned RefusalW = 3;
+  localparam int unsigned CountKinds = 3;
+  localparam int unsigned KindW = 2;
 
   // global offsets
   localparam logic [ApbAddrW-1:0] AddrId = 12'h000;
@@ -243,75 +243,25 @@ module bmcr_regs
   logic global_enable;
   logic [GlobalIrqW-1:0] global_irq;
   logic [NumStreams-1:0] stream_irq;
-  logic [ApbDataW-1:0] stream_words[NumStreams][StreamWords];
+  logic [ApbDataW-1:0] stream_rdata[NumStreams];
+  logic [ApbDataW-1:0] count_rdata;
 
   assign global_enable = enable_q && !sweep_busy;
   assign global_irq[IrqServoLockChange] = lock_change_q;
   assign global_irq[IrqTimeStep] = time_step_q;
 
-  // read mux, evaluated in the setup phase
+  // decode in the setup phase
   reg_e read_target;
   logic [StreamW-1:0] read_stream;
-  logic [ApbDataW-1:0] read_data;
+  logic [StreamWordW-1:0] read_word;
   logic read_error;
 
   assign read_target = decode(apb_req_i.paddr);
   assign read_stream = apb_req_i.paddr[7:6];
+  assign read_word = apb_req_i.paddr[WordLsb+:StreamWordW];
   assign read_error = (read_target == RegNone) || (apb_req_i.pwrite && read_only(
-      read_target, apb_req_i.paddr[WordLsb+:StreamWordW]
+      read_target, read_word
   ));
-
-  // words of the global page and of each stream page, then one mux on the address
-  logic [ApbDataW-1:0] global_words[GlobalWords];
-  logic global_page;
-  logic stream_page;
-
-  always_comb begin
-    global_words = '{default: '0};
-    global_words[AddrId[WordLsb+:GlobalWordW]] = IdValue;
-    global_words[AddrCtrl[WordLsb+:GlobalWordW]] = ApbDataW'(enable_q) |
-        (ApbDataW'(ref_shadow_q) << CtrlRefLsb);
-    global_words[AddrStatus[WordLsb+:GlobalWordW]] = ApbDataW'(global_enable) |
-        (ApbDataW'(servo_locked_i) << StatusLockBit) |
-        (ApbDataW'(servo_holdover_i) << StatusHoldoverBit) |
-        (ApbDataW'(commit_busy) << StatusBusyBit) | (ApbDataW'(ref_active_q) << StatusRefLsb);
-    global_words[AddrIrqStatus[WordLsb+:GlobalWordW]] = ApbDataW'(global_irq) |
-        (ApbDataW'(stream_irq) << IrqStreamLsb);
-    global_words[AddrIrqEnable[WordLsb+:GlobalWordW]] = ApbDataW'(irq_enable_q);
-    global_words[AddrCoefIndex[WordLsb+:GlobalWordW]] = ApbDataW'(coef_index_q);
-    global_words[AddrCoefDataLo[WordLsb+:GlobalWordW]] = coef_hold_q[ApbDataW-1:0];
-    global_words[AddrCoefDataHi[WordLsb+:GlobalWordW]] =
-        ApbDataW'(coef_hold_q[CoefWordW-1:ApbDataW]);
-    global_words[AddrServoAcq[WordLsb+:GlobalWordW]] =
-        shift_pair({1'b0, loop_q.acq_kp_shift}, {1'b0, loop_q.acq_ki_shift});
-    global_words[AddrServoTrk[WordLsb+:GlobalWordW]] =
-        shift_pair({1'b0, loop_q.trk_kp_shift}, {1'b0, loop_q.trk_ki_shift});
-    global_words[AddrLockThreshold[WordLsb+:GlobalWordW]] = loop_q.lock_threshold;
-    global_words[AddrUnlockThreshold[WordLsb+:GlobalWordW]] = loop_q.unlock_threshold;
-    global_words[AddrLockCount[WordLsb+:GlobalWordW]] = ApbDataW'(loop_q.lock_count);
-    global_words[AddrHoldoverTicks[WordLsb+:GlobalWordW]] = ApbDataW'(loop_q.holdover_ticks);
-    global_words[AddrFreqLimit[WordLsb+:GlobalWordW]] = loop_q.freq_limit;
-    global_words[AddrCodecLatency[WordLsb+:GlobalWordW]] = codec_latency_q;
-    global_words[AddrRateShifts[WordLsb+:GlobalWordW]] =
-        shift_pair({1'b0, loop_q.rate_kp_shift}, {1'b0, loop_q.rate_ki_shift});
-    global_words[AddrFillShifts[WordLsb+:GlobalWordW]] =
-        shift_pair(loop_q.fill_kp_shift, loop_q.fill_ki_shift);
-    global_words[AddrFillLimit[WordLsb+:GlobalWordW]] = loop_q.fill_limit;
-    global_words[AddrServoFreq[WordLsb+:GlobalWordW]] = servo_freq_i;
-    global_words[AddrServoPhaseError[WordLsb+:GlobalWordW]] = servo_phase_error_i;
-  end
-
-  assign global_page = apb_req_i.paddr[ApbAddrW-1:WordLsb+GlobalWordW] == '0;
-  assign stream_page = apb_req_i.paddr[ApbAddrW-1:8] == StreamPage;
-
-  always_comb begin
-    read_data = '0;
-    if (global_page) begin
-      read_data = global_words[apb_req_i.paddr[WordLsb+:GlobalWordW]];
-    end else if (stream_page) begin
-      read_data = stream_words[read_stream][apb_req_i.paddr[WordLsb+:StreamWordW]];
-    end
-  end
 
   // transfer tracking
   logic held_q;
@@ -320,7 +270,6 @@ module bmcr_regs
   logic [StreamWordW-1:0] word_q;
   logic write_q;
   logic error_q;
-  logic [ApbDataW-1:0] rdata_q;
   logic coef_q;
   coef_state_e coef_state_q;
   logic capture;
@@ -356,7 +305,6 @@ module bmcr_regs
       write_q  <= 1'b0;
       error_q  <= 1'b0;
       coef_q   <= 1'b0;
-      rdata_q  <= '0;
     end else begin
       if (capture) begin
         held_q   <= 1'b1;
@@ -366,14 +314,55 @@ module bmcr_regs
         write_q  <= apb_req_i.pwrite;
         error_q  <= read_error;
         coef_q   <= coef_access;
-        rdata_q  <= read_data;
       end else if (done || !apb_req_i.psel) begin
         held_q <= 1'b0;
       end
-      if (coef_return) begin
-        rdata_q <= coef_rsp_rdata_i[ApbDataW-1:0];
-      end
     end
+  end
+
+  // read path, selected in the access phase from the captured address
+  logic count_read;
+  logic [ApbDataW-1:0] read_data;
+
+  assign count_read = target_q == RegStream && !write_q &&
+      word_q[StreamWordW-1:KindW] == '1 && word_q[KindW-1:0] != '1;
+
+  always_comb begin
+    unique case (target_q)
+      RegId: read_data = IdValue;
+      RegCtrl: read_data = ApbDataW'(enable_q) | (ApbDataW'(ref_shadow_q) << CtrlRefLsb);
+      RegStatus: begin
+        read_data = ApbDataW'(global_enable) | (ApbDataW'(servo_locked_i) << StatusLockBit) |
+            (ApbDataW'(servo_holdover_i) << StatusHoldoverBit) |
+            (ApbDataW'(commit_busy) << StatusBusyBit) | (ApbDataW'(ref_active_q) << StatusRefLsb);
+      end
+      RegIrqStatus: read_data = ApbDataW'(global_irq) | (ApbDataW'(stream_irq) << IrqStreamLsb);
+      RegIrqEnable: read_data = ApbDataW'(irq_enable_q);
+      RegCoefIndex: read_data = ApbDataW'(coef_index_q);
+      RegCoefDataLo: read_data = coef_hold_q[ApbDataW-1:0];
+      RegCoefDataHi: read_data = ApbDataW'(coef_hold_q[CoefWordW-1:ApbDataW]);
+      RegServoAcq: begin
+        read_data = shift_pair({1'b0, loop_q.acq_kp_shift}, {1'b0, loop_q.acq_ki_shift});
+      end
+      RegServoTrk: begin
+        read_data = shift_pair({1'b0, loop_q.trk_kp_shift}, {1'b0, loop_q.trk_ki_shift});
+      end
+      RegLockThreshold: read_data = loop_q.lock_threshold;
+      RegUnlockThreshold: read_data = loop_q.unlock_threshold;
+      RegLockCount: read_data = ApbDataW'(loop_q.lock_count);
+      RegHoldoverTicks: read_data = ApbDataW'(loop_q.holdover_ticks);
+      RegFreqLimit: read_data = loop_q.freq_limit;
+      RegCodecLatency: read_data = codec_latency_q;
+      RegRateShifts: begin
+        read_data = shift_pair({1'b0, loop_q.rate_kp_shift}, {1'b0, loop_q.rate_ki_shift});
+      end
+      RegFillShifts: read_data = shift_pair(loop_q.fill_kp_shift, loop_q.fill_ki_shift);
+      RegFillLimit: read_data = loop_q.fill_limit;
+      RegServoFreq: read_data = servo_freq_i;
+      RegServoPhaseError: read_data = servo_phase_error_i;
+      RegStream: read_data = count_read ? count_rdata : stream_rdata[stream_q];
+      default: read_data = '0;
+    endcase
   end
 
   // coefficient table access, started in the cycle after the setup phase
@@ -511,71 +500,87 @@ module bmcr_regs
   end
 
   // loop control
-  logic [ApbDataW-1:0] loop_next;
-
-  always_comb begin
-    loop_next = '0;
-    unique case (target_q)
-      RegServoAcq: loop_next = shift_pair({1'b0, loop_q.acq_kp_shift}, {1'b0, loop_q.acq_ki_shift});
-      RegServoTrk: loop_next = shift_pair({1'b0, loop_q.trk_kp_shift}, {1'b0, loop_q.trk_ki_shift});
-      RegLockThreshold: loop_next = loop_q.lock_threshold;
-      RegUnlockThreshold: loop_next = loop_q.unlock_threshold;
-      RegLockCount: loop_next = ApbDataW'(loop_q.lock_count);
-      RegHoldoverTicks: loop_next = ApbDataW'(loop_q.holdover_ticks);
-      RegFreqLimit: loop_next = loop_q.freq_limit;
-      RegRateShifts: begin
-        loop_next = shift_pair({1'b0, loop_q.rate_kp_shift}, {1'b0, loop_q.rate_ki_shift});
-      end
-      RegFillShifts: loop_next = shift_pair(loop_q.fill_kp_shift, loop_q.fill_ki_shift);
-      RegFillLimit: loop_next = loop_q.fill_limit;
-      default: loop_next = '0;
-    endcase
-    loop_next = merge_lanes(loop_next, apb_req_i.pwdata, apb_req_i.pstrb);
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loop_q <= LoopDefault;
     end else if (write) begin
       unique case (target_q)
         RegServoAcq: begin
-          loop_q.acq_kp_shift <= loop_next[ShiftW-1:0];
-          loop_q.acq_ki_shift <= loop_next[ShiftKiLsb+:ShiftW];
+          if (apb_req_i.pstrb[0]) begin
+            loop_q.acq_kp_shift <= apb_req_i.pwdata[ShiftW-1:0];
+          end
+          if (apb_req_i.pstrb[1]) begin
+            loop_q.acq_ki_shift <= apb_req_i.pwdata[ShiftKiLsb+:ShiftW];
+          end
         end
         RegServoTrk: begin
-          loop_q.trk_kp_shift <= loop_next[ShiftW-1:0];
-          loop_q.trk_ki_shift <= loop_next[ShiftKiLsb+:ShiftW];
+          if (apb_req_i.pstrb[0]) begin
+            loop_q.trk_kp_shift <= apb_req_i.pwdata[ShiftW-1:0];
+          end
+          if (apb_req_i.pstrb[1]) begin
+            loop_q.trk_ki_shift <= apb_req_i.pwdata[ShiftKiLsb+:ShiftW];
+          end
         end
-        RegLockThreshold: loop_q.lock_threshold <= loop_next;
-        RegUnlockThreshold: loop_q.unlock_threshold <= loop_next;
-        RegLockCount: loop_q.lock_count <= loop_next[7:0];
-        RegHoldoverTicks: loop_q.holdover_ticks <= loop_next[15:0];
-        RegFreqLimit: loop_q.freq_limit <= loop_next;
+        RegLockThreshold: begin
+          loop_q.lock_threshold <=
+              merge_lanes(loop_q.lock_threshold, apb_req_i.pwdata, apb_req_i.pstrb);
+        end
+        RegUnlockThreshold: begin
+          loop_q.unlock_threshold <=
+              merge_lanes(loop_q.unlock_threshold, apb_req_i.pwdata, apb_req_i.pstrb);
+        end
+        RegLockCount: begin
+          if (apb_req_i.pstrb[0]) begin
+            loop_q.lock_count <= apb_req_i.pwdata[7:0];
+          end
+        end
+        RegHoldoverTicks: begin
+          loop_q.holdover_ticks <=
+              16'(merge_lanes(ApbDataW'(loop_q.holdover_ticks), apb_req_i.pwdata, apb_req_i.pstrb));
+        end
+        RegFreqLimit: begin
+          loop_q.freq_limit <= merge_lanes(loop_q.freq_limit, apb_req_i.pwdata, apb_req_i.pstrb);
+        end
         RegRateShifts: begin
-          loop_q.rate_kp_shift <= loop_next[ShiftW-1:0];
-          loop_q.rate_ki_shift <= loop_next[ShiftKiLsb+:ShiftW];
+          if (apb_req_i.pstrb[0]) begin
+            loop_q.rate_kp_shift <= apb_req_i.pwdata[ShiftW-1:0];
+          end
+          if (apb_req_i.pstrb[1]) begin
+            loop_q.rate_ki_shift <= apb_req_i.pwdata[ShiftKiLsb+:ShiftW];
+          end
         end
         RegFillShifts: begin
-          loop_q.fill_kp_shift <= loop_next[ShiftW:0];
-          loop_q.fill_ki_shift <= loop_next[ShiftKiLsb+:ShiftW+1];
+          if (apb_req_i.pstrb[0]) begin
+            loop_q.fill_kp_shift <= apb_req_i.pwdata[ShiftW:0];
+          end
+          if (apb_req_i.pstrb[1]) begin
+            loop_q.fill_ki_shift <= apb_req_i.pwdata[ShiftKiLsb+:ShiftW+1];
+          end
         end
-        RegFillLimit: loop_q.fill_limit <= loop_next;
+        RegFillLimit: begin
+          loop_q.fill_limit <= merge_lanes(loop_q.fill_limit, apb_req_i.pwdata, apb_req_i.pstrb);
+        end
         default: ;
       endcase
     end
   end
 
   // stream pages
+  logic stream_write;
+
+  assign stream_write = write && target_q == RegStream;
+
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream
     bmcr_regs_stream #(
         .WordW(StreamWordW)
     ) u_stream (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .write_i      (write && target_q == RegStream && stream_q == StreamW'(s)),
+        .write_i      (stream_write && stream_q == StreamW'(s)),
         .word_i       (word_q),
         .wdata_i      (apb_req_i.pwdata),
         .strobe_i     (apb_req_i.pstrb),
+        .read_word_i  (word_q),
         .ingress_evt_i(ingress_evt_i[s]),
         .sched_evt_i  (sched_evt_i[s]),
         .refuse_i     (refuse[s]),
@@ -586,9 +591,39 @@ module bmcr_regs
         .phase_error_i(rate_phase_error_i[s]),
         .shadow_o     (shadow[s]),
         .irq_o        (stream_irq[s]),
-        .words_o      (stream_words[s])
+        .rdata_o      (stream_rdata[s])
     );
   end
+
+  // late, missing and discontinuity counters, a write of any value clears one
+  logic [NumStreams*CountKinds-1:0] count_event;
+  logic count_write;
+
+  assign count_write = word_q[StreamWordW-1:KindW] == '1 && word_q[KindW-1:0] != '1;
+
+  always_comb begin
+    for (int s = 0; s < NumStreams; s++) begin
+      count_event[s*CountKinds+0] = ingress_evt_i[s].late;
+      count_event[s*CountKinds+1] = ingress_evt_i[s].missing;
+      count_event[s*CountKinds+2] = ingress_evt_i[s].discont;
+    end
+  end
+
+  bmcr_regs_counter #(
+      .Width(ApbDataW),
+      .Kinds(CountKinds)
+  ) u_counters (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .event_i       (count_event),
+      .clear_i       (stream_write && count_write),
+      .clear_stream_i(stream_q),
+      .clear_kind_i  (word_q[KindW-1:0]),
+      .read_i        (held_q && count_read),
+      .read_stream_i (stream_q),
+      .read_kind_i   (word_q[KindW-1:0]),
+      .read_data_o   (count_rdata)
+  );
 
   logic unused_pprot;
 
@@ -604,7 +639,7 @@ module bmcr_regs
   end
 
   // outputs
-  assign apb_rsp_o.prdata = (write_q || error_q) ? '0 : rdata_q;
+  assign apb_rsp_o.prdata = (write_q || error_q) ? '0 : read_data;
   assign apb_rsp_o.pready = pready;
   assign apb_rsp_o.pslverr = pready && error_q;
   assign irq_o = irq_q;

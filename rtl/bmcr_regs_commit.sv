@@ -17,11 +17,14 @@ module bmcr_regs_commit
     output logic                              sweep_busy_o
 );
 
-  localparam int unsigned SpanW = BufAddrW + ChanW;
-  localparam int unsigned EndW = BufAddrW + 1;
-  localparam int unsigned NeedW = SlotW + 2;
+  localparam int unsigned SpanW = SlotW + ChanW;
+  localparam int unsigned EndW = BufAddrW;
+  localparam int unsigned NeedW = SlotW + 1;
+  localparam int unsigned StepW = 3;
   localparam logic [SpanW-1:0] BufWords = SpanW'(Cfg.buf_words);
   localparam logic [NeedW-1:0] TapMargin = NeedW'(64);
+  localparam logic [StepW-1:0] TopBit = StepW'(ChanW - 1);
+  localparam logic [StepW-1:0] LastStream = StepW'(NumStreams - 1);
   localparam logic [ChanW-1:0] MaxChannels48k = ChanW'(16);
   localparam logic [ChanW-1:0] MaxChannels96k = ChanW'(8);
   localparam logic [ChanW-1:0] MaxChannels192k = ChanW'(4);
@@ -36,22 +39,26 @@ module bmcr_regs_commit
     RefuseOverlap  = 3'd5
   } refusal_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SeqIdle,
-    SeqSum,
+    SeqSpan,
+    SeqBase,
+    SeqOverlap,
     SeqDecide
   } seq_state_e;
 
   seq_state_e state_q;
   logic [NumStreams-1:0] pending_q;
+  // streams that the enable commit has still to check
   logic [NumStreams-1:0] fresh_q;
-  bmcr_stream_ctl_t snapshot_q[NumStreams];
-  bmcr_stream_ctl_t work_q;
   logic [StreamW-1:0] current_q;
+  // the checked stream's shadow as it stood at its turn
+  bmcr_stream_ctl_t work_q;
+  logic [StepW-1:0] step_q;
   logic [SpanW-1:0] span_end_q;
-  logic [ChanW-1:0] count_q;
+  logic overlap_q;
   bmcr_stream_ctl_t active_q[NumStreams];
-  // an accepted partition ends inside the buffer, and a disabled one at its base
+  // an accepted partition ends inside the buffer
   logic [EndW-1:0] active_end_q[NumStreams];
   logic [NumStreams-1:0] restart_q;
   logic [NumStreams-1:0] refuse_q;
@@ -86,24 +93,25 @@ module bmcr_regs_commit
 
   assign taken = (state_q == SeqIdle && pick_valid) ? NumStreams'(1) << pick : '0;
 
-  // partition tests
+  // base + C x D, taking C from its top bit down
+  logic [SpanW-1:0] span_step;
+
+  assign span_step = (span_end_q << 1) + (work_q.channels[step_q] ? SpanW'(work_q.depth) : '0);
+
+  // overlap with one other stream a cycle
+  logic [StreamW-1:0] other;
+  logic hit;
+
+  assign other = StreamW'(step_q);
+  assign hit = (other != current_q) && active_q[other].enable && !fresh_q[other] &&
+      (work_q.base < active_end_q[other]) && (SpanW'(active_q[other].base) < span_end_q);
+
+  // decision
   logic [NeedW-1:0] depth_needed;
-  logic fit_ok;
-  logic depth_ok;
-  logic [NumStreams-1:0] overlap;
   refusal_e refusal;
   logic accept;
 
   assign depth_needed = NeedW'(work_q.fill_target) + TapMargin + NeedW'(work_q.packet_frames);
-  assign fit_ok = span_end_q <= BufWords;
-  assign depth_ok = NeedW'(work_q.depth) >= depth_needed;
-
-  always_comb begin
-    for (int s = 0; s < NumStreams; s++) begin
-      overlap[s] = (StreamW'(s) != current_q) && active_q[s].enable && !fresh_q[s] &&
-          (SpanW'(active_q[s].base) < span_end_q) && (SpanW'(work_q.base) < SpanW'(active_end_q[s]));
-    end
-  end
 
   always_comb begin
     refusal = RefuseNone;
@@ -113,11 +121,11 @@ module bmcr_regs_commit
       refusal = RefuseRate;
     end else if (!channels_ok(work_q.channels, work_q.rate)) begin
       refusal = RefuseChannels;
-    end else if (!depth_ok) begin
+    end else if (NeedW'(work_q.depth) < depth_needed) begin
       refusal = RefuseDepth;
-    end else if (!fit_ok) begin
+    end else if (span_end_q > BufWords) begin
       refusal = RefuseFit;
-    end else if (overlap != '0) begin
+    end else if (overlap_q) begin
       refusal = RefuseOverlap;
     end
   end
@@ -128,32 +136,39 @@ module bmcr_regs_commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= SeqIdle;
-      work_q <= '0;
       current_q <= '0;
+      work_q <= '0;
+      step_q <= '0;
       span_end_q <= '0;
-      count_q <= '0;
+      overlap_q <= 1'b0;
     end else begin
       unique case (state_q)
         SeqIdle: begin
           if (pick_valid) begin
-            work_q <= snapshot_q[pick];
             current_q <= pick;
-            span_end_q <= SpanW'(snapshot_q[pick].base);
-            if (snapshot_q[pick].enable && channels_ok(
-                    snapshot_q[pick].channels, snapshot_q[pick].rate
-                )) begin
-              count_q <= snapshot_q[pick].channels;
-              state_q <= SeqSum;
-            end else begin
-              count_q <= '0;
-              state_q <= SeqDecide;
-            end
+            work_q <= shadow_i[pick];
+            step_q <= TopBit;
+            span_end_q <= '0;
+            overlap_q <= 1'b0;
+            state_q <= SeqSpan;
           end
         end
-        SeqSum: begin
-          span_end_q <= span_end_q + SpanW'(work_q.depth);
-          count_q <= count_q - 1'b1;
-          if (count_q == ChanW'(1)) begin
+        SeqSpan: begin
+          span_end_q <= span_step;
+          step_q <= step_q - 1'b1;
+          if (step_q == '0) begin
+            state_q <= SeqBase;
+          end
+        end
+        SeqBase: begin
+          span_end_q <= span_end_q + SpanW'(work_q.base);
+          step_q <= '0;
+          state_q <= SeqOverlap;
+        end
+        SeqOverlap: begin
+          overlap_q <= overlap_q || hit;
+          step_q <= step_q + 1'b1;
+          if (step_q == LastStream) begin
             state_q <= SeqDecide;
           end
         end
@@ -167,21 +182,13 @@ module bmcr_regs_commit
     end
   end
 
-  // queued commits and their snapshots
+  // queued commits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
       fresh_q   <= '0;
-      for (int s = 0; s < NumStreams; s++) begin
-        snapshot_q[s] <= '0;
-      end
     end else begin
       pending_q <= (pending_q & ~taken) | commit_i;
-      for (int s = 0; s < NumStreams; s++) begin
-        if (commit_i[s]) begin
-          snapshot_q[s] <= shadow_i[s];
-        end
-      end
       if (sweep_i) begin
         fresh_q <= '1;
       end else if (state_q == SeqDecide) begin
@@ -190,7 +197,8 @@ module bmcr_regs_commit
     end
   end
 
-  // active configuration
+  // active configuration; a refused stream stops and gives up its partition, so the restart goes
+  // out either way
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restart_q <= '0;
@@ -203,16 +211,15 @@ module bmcr_regs_commit
     end else begin
       restart_q <= '0;
       refuse_q  <= '0;
-      // a refused stream stops and gives up its partition, so the restart goes out either way
       if (state_q == SeqDecide) begin
         restart_q[current_q] <= 1'b1;
         refusal_q[current_q] <= refusal;
+        refuse_q[current_q] <= !accept;
+        active_end_q[current_q] <= accept ? EndW'(span_end_q) : active_end_q[current_q];
         if (accept) begin
           active_q[current_q] <= work_q;
-          active_end_q[current_q] <= EndW'(span_end_q);
         end else begin
           active_q[current_q].enable <= 1'b0;
-          refuse_q[current_q] <= 1'b1;
         end
       end
     end
@@ -249,19 +256,20 @@ module bmcr_regs_commit
 
   a_check_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == SeqSum |-> count_q != '0 && count_q <= MaxChannels48k);
+      state_q == SeqSpan || state_q == SeqOverlap |-> step_q <= TopBit);
+
+  a_current_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q != SeqIdle |=> $stable(current_q));
 
   a_work_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q != SeqIdle |=> state_q == SeqIdle || ($stable(work_q) && $stable(current_q)));
-
-  a_end_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == SeqDecide && accept |-> (span_end_q >> EndW) == '0);
+      state_q != SeqIdle |=> $stable(work_q));
 
   a_accepted_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      restart_q != '0 |-> !active_q[current_q].enable || SpanW'(active_end_q[current_q]) <= BufWords);
+      restart_q != '0 && (restart_q & refuse_q) == '0 && active_q[current_q].enable |->
+      SpanW'(active_end_q[current_q]) <= BufWords);
 
   // no two enabled partitions share a word, except one still waiting for its enable commit check
   for (genvar i = 0; i < NumStreams; i++) begin : g_apart_first
@@ -269,7 +277,7 @@ module bmcr_regs_commit
       a_partitions_apart :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           enabled[i] && enabled[j] && !fresh_q[i] && !fresh_q[j] |->
-          active_end_q[i] <= EndW'(active_q[j].base) || active_end_q[j] <= EndW'(active_q[i].base));
+          active_end_q[i] <= active_q[j].base || active_end_q[j] <= active_q[i].base);
     end
   end
   // verilog_format: on

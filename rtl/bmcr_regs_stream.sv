@@ -2,7 +2,6 @@ module bmcr_regs_stream
   import bmcr_pkg::*;
 #(
     parameter  int unsigned WordW    = 4,
-    localparam int unsigned Words    = 2 ** WordW,
     localparam int unsigned RefusalW = 3
 ) (
     input  logic                                 clk_i,
@@ -11,6 +10,7 @@ module bmcr_regs_stream
     input  logic                [     WordW-1:0] word_i,
     input  logic                [  ApbDataW-1:0] wdata_i,
     input  logic                [ApbDataW/8-1:0] strobe_i,
+    input  logic                [     WordW-1:0] read_word_i,
     input  bmcr_ingress_evt_t                    ingress_evt_i,
     input  bmcr_sched_evt_t                      sched_evt_i,
     input  logic                                 refuse_i,
@@ -21,12 +21,11 @@ module bmcr_regs_stream
     input  logic signed         [    ErrorW-1:0] phase_error_i,
     output bmcr_stream_ctl_t                     shadow_o,
     output logic                                 irq_o,
-    output logic                [  ApbDataW-1:0] words_o      [Words]
+    output logic                [  ApbDataW-1:0] rdata_o
 );
 
   localparam int unsigned StrobeW = ApbDataW / 8;
   localparam int unsigned EventW = 10;
-  localparam int unsigned CountW = 32;
   localparam int unsigned CfgChannelsLsb = 8;
   localparam int unsigned CfgRateLsb = 16;
   localparam int unsigned StateLockBit = 4;
@@ -44,9 +43,6 @@ module bmcr_regs_stream
   localparam logic [WordW-1:0] WordFill = 4'h9;
   localparam logic [WordW-1:0] WordRatio = 4'hA;
   localparam logic [WordW-1:0] WordPhaseError = 4'hB;
-  localparam logic [WordW-1:0] WordLateCount = 4'hC;
-  localparam logic [WordW-1:0] WordMissingCount = 4'hD;
-  localparam logic [WordW-1:0] WordDiscontCount = 4'hE;
   localparam logic [WordW-1:0] WordEvents = 4'hF;
 
   // event bits
@@ -61,46 +57,24 @@ module bmcr_regs_stream
   localparam int unsigned EvLockChange = 8;
   localparam int unsigned EvCommitError = 9;
 
+  function automatic logic [ApbDataW-1:0] merge_lanes(
+      logic [ApbDataW-1:0] old_word, logic [ApbDataW-1:0] new_word, logic [StrobeW-1:0] strobe);
+    logic [ApbDataW-1:0] merged;
+    for (int b = 0; b < StrobeW; b++) begin
+      merged[8*b+:8] = strobe[b] ? new_word[8*b+:8] : old_word[8*b+:8];
+    end
+    return merged;
+  endfunction
+
   bmcr_stream_ctl_t shadow_q;
   logic [EventW-1:0] event_enable_q;
   logic [EventW-1:0] events_q;
-  logic [CountW-1:0] late_count;
-  logic [CountW-1:0] missing_count;
-  logic [CountW-1:0] discont_count;
 
-  // register words
-  always_comb begin
-    words_o = '{default: '0};
-    words_o[WordCfg] = ApbDataW'(shadow_q.enable) |
-        (ApbDataW'(shadow_q.channels) << CfgChannelsLsb) | (ApbDataW'(shadow_q.rate) << CfgRateLsb);
-    words_o[WordBase] = ApbDataW'(shadow_q.base);
-    words_o[WordDepth] = ApbDataW'(shadow_q.depth);
-    words_o[WordFillTarget] = ApbDataW'(shadow_q.fill_target);
-    words_o[WordPacketFrames] = ApbDataW'(shadow_q.packet_frames);
-    words_o[WordLatency] = shadow_q.latency_ns;
-    words_o[WordEventEnable] = ApbDataW'(event_enable_q);
-    words_o[WordState] = ApbDataW'(status_i.state) | (ApbDataW'(locked_i) << StateLockBit) |
-        (ApbDataW'(refusal_i) << StateRefusalLsb);
-    words_o[WordFill] = status_i.fill;
-    words_o[WordRatio] = ApbDataW'(status_i.ratio - RatioOne);
-    words_o[WordPhaseError] = phase_error_i;
-    words_o[WordLateCount] = late_count;
-    words_o[WordMissingCount] = missing_count;
-    words_o[WordDiscontCount] = discont_count;
-    words_o[WordEvents] = ApbDataW'(events_q);
-  end
+  // shadow configuration, each byte lane written alone
+  logic [ApbDataW-1:0] cfg_word;
 
-  // shadow configuration
-  logic [ApbDataW-1:0] merged;
-  logic [ApbDataW-1:0] lanes;
-
-  always_comb begin
-    for (int b = 0; b < StrobeW; b++) begin
-      lanes[8*b+:8] = {8{strobe_i[b]}};
-    end
-  end
-
-  assign merged = (wdata_i & lanes) | (words_o[word_i] & ~lanes);
+  assign cfg_word = ApbDataW'(shadow_q.enable) | (ApbDataW'(shadow_q.channels) << CfgChannelsLsb) |
+      (ApbDataW'(shadow_q.rate) << CfgRateLsb);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,16 +83,35 @@ module bmcr_regs_stream
     end else if (write_i) begin
       unique case (word_i)
         WordCfg: begin
-          shadow_q.enable <= merged[0];
-          shadow_q.channels <= merged[CfgChannelsLsb+:ChanW];
-          shadow_q.rate <= bmcr_rate_e'(merged[CfgRateLsb+:StreamW]);
+          if (strobe_i[0]) begin
+            shadow_q.enable <= wdata_i[0];
+          end
+          if (strobe_i[CfgChannelsLsb/8]) begin
+            shadow_q.channels <= wdata_i[CfgChannelsLsb+:ChanW];
+          end
+          if (strobe_i[CfgRateLsb/8]) begin
+            shadow_q.rate <= bmcr_rate_e'(wdata_i[CfgRateLsb+:StreamW]);
+          end
         end
-        WordBase: shadow_q.base <= merged[BufAddrW-1:0];
-        WordDepth: shadow_q.depth <= merged[SlotW-1:0];
-        WordFillTarget: shadow_q.fill_target <= merged[SlotW-1:0];
-        WordPacketFrames: shadow_q.packet_frames <= merged[7:0];
-        WordLatency: shadow_q.latency_ns <= merged;
-        WordEventEnable: event_enable_q <= merged[EventW-1:0];
+        WordBase: begin
+          shadow_q.base <= BufAddrW'(merge_lanes(ApbDataW'(shadow_q.base), wdata_i, strobe_i));
+        end
+        WordDepth: begin
+          shadow_q.depth <= SlotW'(merge_lanes(ApbDataW'(shadow_q.depth), wdata_i, strobe_i));
+        end
+        WordFillTarget: begin
+          shadow_q.fill_target <=
+              SlotW'(merge_lanes(ApbDataW'(shadow_q.fill_target), wdata_i, strobe_i));
+        end
+        WordPacketFrames: begin
+          if (strobe_i[0]) begin
+            shadow_q.packet_frames <= wdata_i[7:0];
+          end
+        end
+        WordLatency: shadow_q.latency_ns <= merge_lanes(shadow_q.latency_ns, wdata_i, strobe_i);
+        WordEventEnable: begin
+          event_enable_q <= EventW'(merge_lanes(ApbDataW'(event_enable_q), wdata_i, strobe_i));
+        end
         default: ;
       endcase
     end
@@ -127,6 +120,7 @@ module bmcr_regs_stream
   // events, set wins over clear
   logic [EventW-1:0] event_set;
   logic [EventW-1:0] event_clear;
+  logic [EventW-1:0] clear_lanes;
 
   always_comb begin
     event_set = '0;
@@ -142,7 +136,8 @@ module bmcr_regs_stream
     event_set[EvCommitError] = refuse_i;
   end
 
-  assign event_clear = (write_i && word_i == WordEvents) ? EventW'(wdata_i & lanes) : '0;
+  assign clear_lanes = EventW'(merge_lanes('0, wdata_i, strobe_i));
+  assign event_clear = (write_i && word_i == WordEvents) ? clear_lanes : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,39 +147,35 @@ module bmcr_regs_stream
     end
   end
 
-  // counters, an increment wins over a clear
-  bmcr_regs_counter #(
-      .Width(CountW)
-  ) u_late_count (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .increment_i(ingress_evt_i.late),
-      .clear_i    (write_i && word_i == WordLateCount),
-      .count_o    (late_count)
-  );
-
-  bmcr_regs_counter #(
-      .Width(CountW)
-  ) u_missing_count (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .increment_i(ingress_evt_i.missing),
-      .clear_i    (write_i && word_i == WordMissingCount),
-      .count_o    (missing_count)
-  );
-
-  bmcr_regs_counter #(
-      .Width(CountW)
-  ) u_discont_count (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .increment_i(ingress_evt_i.discont),
-      .clear_i    (write_i && word_i == WordDiscontCount),
-      .count_o    (discont_count)
-  );
+  // page word for the read path; the counters are read from the counter array
+  always_comb begin
+    unique case (read_word_i)
+      WordCfg: rdata_o = cfg_word;
+      WordBase: rdata_o = ApbDataW'(shadow_q.base);
+      WordDepth: rdata_o = ApbDataW'(shadow_q.depth);
+      WordFillTarget: rdata_o = ApbDataW'(shadow_q.fill_target);
+      WordPacketFrames: rdata_o = ApbDataW'(shadow_q.packet_frames);
+      WordLatency: rdata_o = shadow_q.latency_ns;
+      WordEventEnable: rdata_o = ApbDataW'(event_enable_q);
+      WordState: begin
+        rdata_o = ApbDataW'(status_i.state) | (ApbDataW'(locked_i) << StateLockBit) |
+            (ApbDataW'(refusal_i) << StateRefusalLsb);
+      end
+      WordFill: rdata_o = status_i.fill;
+      // one is 2^32, so the low bits of the ratio are the ratio minus one
+      WordRatio: rdata_o = status_i.ratio[ApbDataW-1:0];
+      WordPhaseError: rdata_o = phase_error_i;
+      WordEvents: rdata_o = ApbDataW'(events_q);
+      default: rdata_o = '0;
+    endcase
+  end
 
   assign shadow_o = shadow_q;
   assign irq_o = (events_q & event_enable_q) != '0;
+
+  logic unused_ratio;
+
+  assign unused_ratio = ^status_i.ratio[RatioW-1:ApbDataW];
 
 `ifndef SYNTHESIS
   // verilog_format: off
