@@ -95,7 +95,7 @@ Per-stream state that moves into a register array is read at the start of a visi
      - budget
    * - registers
      - 7,959
-     - One shadow and one active copy of each stream field, and one work copy for the commit in place of the four snapshots. The commit check runs over several cycles on one comparator pair. The twelve event counters sit in one array with one shared saturating incrementer and a pending flag per counter. Status and counter reads go through one registered read path.
+     - One shadow and one active copy of each stream field, and one work copy for the commit in place of the four snapshots. The commit check runs in 12-cycle turns on one accumulator and one comparator pair. The twelve event counters sit in one array with one shared saturating incrementer and a pending flag per counter. Reads are selected from the captured address in the access phase with no read data register, and a counter is read through the incrementer's operand select. With these ``make synth`` gives 5,497 cells, 1,703 of them registers. Each register bit still costs about three cells (flop, load multiplexer and output inverter), so the budget needs a clock gate per written group of bits in place of the load multiplexers.
      - 4,000
    * - ingress, with the beat FIFO and timestamp store
      - 8,101
