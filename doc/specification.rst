@@ -95,7 +95,7 @@ Per-stream state that moves into a register array is read at the start of a visi
      - budget
    * - registers
      - 7,959
-     - One shadow and one active copy of each stream field, and one work copy for the commit in place of the four snapshots. The commit check runs in 12-cycle turns on one accumulator and one comparator pair. The twelve event counters sit in one array with one shared saturating incrementer and a pending flag per counter. Reads are selected from the captured address in the access phase with no read data register, and a counter is read through the incrementer's operand select. With these ``make synth`` gives 5,497 cells, 1,703 of them registers. Each register bit still costs about three cells (flop, load multiplexer and output inverter), so the budget needs a clock gate per written group of bits in place of the load multiplexers.
+     - One shadow and one active copy of each stream field, and one work copy for the commit in place of the four snapshots. The commit check runs in 12-cycle turns on one accumulator and one comparator pair. The twelve event counters sit in one array with one shared saturating incrementer and a pending flag per counter. Reads are selected from the captured address in the access phase with no read data register, and a counter is read through the incrementer's operand select. Every byte lane, counter and configuration copy is written through its own clock gate instead of a load multiplexer per bit. With these ``make synth`` gives 3,404 cells, 1,819 of them registers (the gates' enable flops included).
      - 4,000
    * - ingress, with the beat FIFO and timestamp store
      - 8,101
@@ -695,9 +695,11 @@ Registers
 
 The register file keeps one shadow and one active copy of each stream configuration. An access is decoded in its setup phase, which also decides ``pslverr``, and the addressed word is selected from the captured address in the access phase, so every register access completes in its first access cycle.
 
+Register bits hold their value through clock gates instead of a load multiplexer per bit. ``bmcr_regs_clock_gate`` takes its enable on the falling edge of the core clock and passes the clock only while that flop is high, so the gated clock cannot glitch and the bits take their data on the next rising edge. Each byte lane of a register word (``bmcr_regs_word``), each counter, each active copy and the work copy has its own gate. The enables come from rising-edge flops and settle within half a cycle. A register write is therefore taken from the transfer captured in the setup phase, which relies on the APB master keeping ``psel`` and ``penable`` high in the access phase, as the protocol requires and an assertion checks.
+
 The partition check runs in a sequencer with one work copy of a stream configuration, one accumulator and one pair of comparators. A turn takes 12 cycles: the work copy is loaded from the shadow, base + C x D is formed in six cycles by doubling and adding over the five bits of C, the partition is compared with each other stream's active partition in four cycles, and the last cycle writes the active copy from the work copy or clears the active enable. The end of every accepted partition is kept next to its active configuration for the overlap tests. A stream that the enable commit has not checked yet takes no part in them. A refusal keeps the other active fields, records the reason for ``STATE.REFUSAL`` and pulses ``restart_o`` as an accepted commit does, so the ingress and the scheduler take the disabled configuration at their next boundary. An assertion at the end of ``bmcr_regs_commit`` checks that no two enabled active partitions share a word, leaving out streams that still wait for their turn in the enable commit.
 
-The twelve late, missing and discontinuity counters sit in one array with one saturating incrementer, and each counter has a pending flag for an event not yet added. In each cycle the incrementer serves one counter: a pending counter that has a new event first, then the lowest pending counter, then a new event. A counter read takes the incrementer's operand select in its access phase and serves its own counter if that one waits. A clear sets the counter to the event of its own cycle and drops the pending flag. No event is lost while counted events come at most one in two cycles, which the ingress keeps because it decides a packet in five cycles at the fastest. An assertion checks that no counter gets an event while an earlier one still waits.
+The twelve late, missing and discontinuity counters sit in one array with one saturating incrementer, and each counter has a pending flag for an event not yet added. In each cycle the incrementer serves one counter: a pending counter that has a new event first, then the lowest pending counter, then a new event. A counter read takes the incrementer's operand select in its access phase and serves its own counter if that one waits. A clear takes the counter's write in its access phase, sets the counter to the event of its own cycle and drops the pending flag, and no increment is served in that cycle. No event is lost while counted events come at most one in two cycles, which the ingress keeps because it decides a packet in five cycles at the fastest. An assertion checks that no counter gets an event while an earlier one still waits.
 
 Wrappers
 --------

@@ -87,24 +87,6 @@ module bmcr_regs
   localparam int unsigned IrqServoLockChange = 0;
   localparam int unsigned IrqTimeStep = 1;
 
-  // loop defaults
-  localparam bmcr_loop_ctl_t LoopDefault = '{
-      acq_kp_shift: ShiftW'(2),
-      acq_ki_shift: ShiftW'(5),
-      trk_kp_shift: ShiftW'(4),
-      trk_ki_shift: ShiftW'(9),
-      lock_threshold: ErrorW'(32'd3_276_800),
-      unlock_threshold: ErrorW'(32'd32_768_000),
-      lock_count: 8'd16,
-      holdover_ticks: 16'd80,
-      freq_limit: FreqW'(32'd4_294_967),
-      rate_kp_shift: ShiftW'(6),
-      rate_ki_shift: ShiftW'(13),
-      fill_kp_shift: 6'sd0,
-      fill_ki_shift: -6'sd2,
-      fill_limit: ErrorW'(32'd655_360_000)
-  };
-
   typedef enum logic [5:0] {
     RegNone,
     RegId,
@@ -131,6 +113,50 @@ module bmcr_regs
     RegServoPhaseError,
     RegStream
   } reg_e;
+
+  // loop words: registers, implemented bits and reset values
+  localparam int unsigned LoopWords = 11;
+  localparam int unsigned WordCodecLatency = 10;
+  localparam reg_e LoopTarget[LoopWords] = '{
+      RegServoAcq,
+      RegServoTrk,
+      RegLockThreshold,
+      RegUnlockThreshold,
+      RegLockCount,
+      RegHoldoverTicks,
+      RegFreqLimit,
+      RegRateShifts,
+      RegFillShifts,
+      RegFillLimit,
+      RegCodecLatency
+  };
+  localparam logic [ApbDataW-1:0] LoopMask[LoopWords] = '{
+      32'h0000_1F1F,
+      32'h0000_1F1F,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_00FF,
+      32'h0000_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_1F1F,
+      32'h0000_3F3F,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF
+  };
+  // gains 2 and 5, 4 and 9, 6 and 13, fill 0 and -2; 50 ns, 500 ns, 16, 80 ticks, 1,000 ppm, 10 us
+  localparam logic [ApbDataW-1:0] LoopReset[LoopWords] = '{
+      32'h0000_0502,
+      32'h0000_0904,
+      32'h0032_0000,
+      32'h01F4_0000,
+      32'h0000_0010,
+      32'h0000_0050,
+      32'h0041_8937,
+      32'h0000_0D06,
+      32'h0000_3E00,
+      32'h2710_0000,
+      32'h0000_0000
+  };
 
   typedef enum logic [1:0] {
     CoefIdle,
@@ -195,10 +221,6 @@ module bmcr_regs
     return merged;
   endfunction
 
-  function automatic logic [ApbDataW-1:0] shift_pair(logic [ShiftW:0] kp, logic [ShiftW:0] ki);
-    return ApbDataW'(kp) | (ApbDataW'(ki) << ShiftKiLsb);
-  endfunction
-
   // register state
   logic enable_q;
   logic [StreamW-1:0] ref_shadow_q;
@@ -208,8 +230,8 @@ module bmcr_regs
   logic lock_change_q;
   logic [CoefAddrW-1:0] coef_index_q;
   logic [CoefWordW-1:0] coef_hold_q;
-  bmcr_loop_ctl_t loop_q;
-  logic signed [31:0] codec_latency_q;
+  logic [ApbDataW-1:0] loop_words[LoopWords];
+  bmcr_loop_ctl_t loop;
   bmcr_stream_ctl_t shadow[NumStreams];
   bmcr_stream_ctl_t active[NumStreams];
   logic irq_q;
@@ -278,6 +300,7 @@ module bmcr_regs
   logic pready;
   logic done;
   logic write;
+  logic gated_write;
   logic coef_accept;
   logic coef_return;
   logic [CoefHighW-1:0] coef_high;
@@ -289,6 +312,10 @@ module bmcr_regs
       (!coef_q || coef_state_q == CoefDone);
   assign done = pready;
   assign write = done && write_q && !error_q;
+  // the clock gates of the register words and counters take their enables on the falling edge, so
+  // they see a register write from the captured flops alone: an APB master is in its access phase
+  // whenever a captured register transfer is held
+  assign gated_write = held_q && write_q && !error_q && !coef_q;
   assign coef_start = (coef_state_q == CoefIdle) && held_q && coef_q;
   assign coef_accept = (coef_state_q == CoefRequest) && coef_req_ready_i;
   assign coef_return = coef_rsp_valid_i && (coef_state_q == CoefResponse ||
@@ -341,23 +368,17 @@ module bmcr_regs
       RegCoefIndex: read_data = ApbDataW'(coef_index_q);
       RegCoefDataLo: read_data = coef_hold_q[ApbDataW-1:0];
       RegCoefDataHi: read_data = ApbDataW'(coef_hold_q[CoefWordW-1:ApbDataW]);
-      RegServoAcq: begin
-        read_data = shift_pair({1'b0, loop_q.acq_kp_shift}, {1'b0, loop_q.acq_ki_shift});
-      end
-      RegServoTrk: begin
-        read_data = shift_pair({1'b0, loop_q.trk_kp_shift}, {1'b0, loop_q.trk_ki_shift});
-      end
-      RegLockThreshold: read_data = loop_q.lock_threshold;
-      RegUnlockThreshold: read_data = loop_q.unlock_threshold;
-      RegLockCount: read_data = ApbDataW'(loop_q.lock_count);
-      RegHoldoverTicks: read_data = ApbDataW'(loop_q.holdover_ticks);
-      RegFreqLimit: read_data = loop_q.freq_limit;
-      RegCodecLatency: read_data = codec_latency_q;
-      RegRateShifts: begin
-        read_data = shift_pair({1'b0, loop_q.rate_kp_shift}, {1'b0, loop_q.rate_ki_shift});
-      end
-      RegFillShifts: read_data = shift_pair(loop_q.fill_kp_shift, loop_q.fill_ki_shift);
-      RegFillLimit: read_data = loop_q.fill_limit;
+      RegServoAcq: read_data = loop_words[0];
+      RegServoTrk: read_data = loop_words[1];
+      RegLockThreshold: read_data = loop_words[2];
+      RegUnlockThreshold: read_data = loop_words[3];
+      RegLockCount: read_data = loop_words[4];
+      RegHoldoverTicks: read_data = loop_words[5];
+      RegFreqLimit: read_data = loop_words[6];
+      RegCodecLatency: read_data = loop_words[WordCodecLatency];
+      RegRateShifts: read_data = loop_words[7];
+      RegFillShifts: read_data = loop_words[8];
+      RegFillLimit: read_data = loop_words[9];
       RegServoFreq: read_data = servo_freq_i;
       RegServoPhaseError: read_data = servo_phase_error_i;
       RegStream: read_data = count_read ? count_rdata : stream_rdata[stream_q];
@@ -465,7 +486,6 @@ module bmcr_regs
       irq_enable_q <= '0;
       time_step_q <= 1'b0;
       lock_change_q <= 1'b0;
-      codec_latency_q <= '0;
     end else begin
       if (write && target_q == RegCtrl) begin
         enable_q <= enable_next;
@@ -493,82 +513,43 @@ module bmcr_regs
                    apb_req_i.pwdata[IrqServoLockChange]) begin
         lock_change_q <= 1'b0;
       end
-      if (write && target_q == RegCodecLatency) begin
-        codec_latency_q <= merge_lanes(codec_latency_q, apb_req_i.pwdata, apb_req_i.pstrb);
-      end
     end
   end
 
-  // loop control
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      loop_q <= LoopDefault;
-    end else if (write) begin
-      unique case (target_q)
-        RegServoAcq: begin
-          if (apb_req_i.pstrb[0]) begin
-            loop_q.acq_kp_shift <= apb_req_i.pwdata[ShiftW-1:0];
-          end
-          if (apb_req_i.pstrb[1]) begin
-            loop_q.acq_ki_shift <= apb_req_i.pwdata[ShiftKiLsb+:ShiftW];
-          end
-        end
-        RegServoTrk: begin
-          if (apb_req_i.pstrb[0]) begin
-            loop_q.trk_kp_shift <= apb_req_i.pwdata[ShiftW-1:0];
-          end
-          if (apb_req_i.pstrb[1]) begin
-            loop_q.trk_ki_shift <= apb_req_i.pwdata[ShiftKiLsb+:ShiftW];
-          end
-        end
-        RegLockThreshold: begin
-          loop_q.lock_threshold <=
-              merge_lanes(loop_q.lock_threshold, apb_req_i.pwdata, apb_req_i.pstrb);
-        end
-        RegUnlockThreshold: begin
-          loop_q.unlock_threshold <=
-              merge_lanes(loop_q.unlock_threshold, apb_req_i.pwdata, apb_req_i.pstrb);
-        end
-        RegLockCount: begin
-          if (apb_req_i.pstrb[0]) begin
-            loop_q.lock_count <= apb_req_i.pwdata[7:0];
-          end
-        end
-        RegHoldoverTicks: begin
-          loop_q.holdover_ticks <=
-              16'(merge_lanes(ApbDataW'(loop_q.holdover_ticks), apb_req_i.pwdata, apb_req_i.pstrb));
-        end
-        RegFreqLimit: begin
-          loop_q.freq_limit <= merge_lanes(loop_q.freq_limit, apb_req_i.pwdata, apb_req_i.pstrb);
-        end
-        RegRateShifts: begin
-          if (apb_req_i.pstrb[0]) begin
-            loop_q.rate_kp_shift <= apb_req_i.pwdata[ShiftW-1:0];
-          end
-          if (apb_req_i.pstrb[1]) begin
-            loop_q.rate_ki_shift <= apb_req_i.pwdata[ShiftKiLsb+:ShiftW];
-          end
-        end
-        RegFillShifts: begin
-          if (apb_req_i.pstrb[0]) begin
-            loop_q.fill_kp_shift <= apb_req_i.pwdata[ShiftW:0];
-          end
-          if (apb_req_i.pstrb[1]) begin
-            loop_q.fill_ki_shift <= apb_req_i.pwdata[ShiftKiLsb+:ShiftW+1];
-          end
-        end
-        RegFillLimit: begin
-          loop_q.fill_limit <= merge_lanes(loop_q.fill_limit, apb_req_i.pwdata, apb_req_i.pstrb);
-        end
-        default: ;
-      endcase
-    end
+  // loop control and codec latency
+  for (genvar w = 0; w < LoopWords; w++) begin : g_loop
+    bmcr_regs_word #(
+        .Mask (LoopMask[w]),
+        .Reset(LoopReset[w])
+    ) u_word (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .write_i (gated_write && target_q == LoopTarget[w]),
+        .strobe_i(apb_req_i.pstrb),
+        .wdata_i (apb_req_i.pwdata),
+        .value_o (loop_words[w])
+    );
   end
+
+  assign loop.acq_kp_shift = loop_words[0][ShiftW-1:0];
+  assign loop.acq_ki_shift = loop_words[0][ShiftKiLsb+:ShiftW];
+  assign loop.trk_kp_shift = loop_words[1][ShiftW-1:0];
+  assign loop.trk_ki_shift = loop_words[1][ShiftKiLsb+:ShiftW];
+  assign loop.lock_threshold = loop_words[2];
+  assign loop.unlock_threshold = loop_words[3];
+  assign loop.lock_count = loop_words[4][7:0];
+  assign loop.holdover_ticks = loop_words[5][15:0];
+  assign loop.freq_limit = loop_words[6];
+  assign loop.rate_kp_shift = loop_words[7][ShiftW-1:0];
+  assign loop.rate_ki_shift = loop_words[7][ShiftKiLsb+:ShiftW];
+  assign loop.fill_kp_shift = loop_words[8][ShiftW:0];
+  assign loop.fill_ki_shift = loop_words[8][ShiftKiLsb+:ShiftW+1];
+  assign loop.fill_limit = loop_words[9];
 
   // stream pages
   logic stream_write;
 
-  assign stream_write = write && target_q == RegStream;
+  assign stream_write = gated_write && target_q == RegStream;
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream
     bmcr_regs_stream #(
@@ -646,9 +627,9 @@ module bmcr_regs
 
   assign global_ctl_o.enable = global_enable;
   assign global_ctl_o.ref_select = ref_active_q;
-  assign global_ctl_o.codec_latency_ns = codec_latency_q;
+  assign global_ctl_o.codec_latency_ns = loop_words[WordCodecLatency];
   assign stream_ctl_o = active;
-  assign loop_ctl_o = loop_q;
+  assign loop_ctl_o = loop;
   assign restart_o = restart;
 
 `ifndef SYNTHESIS
@@ -677,6 +658,13 @@ module bmcr_regs
   a_ready_in_access :
   assert property (@(posedge clk_i)
       apb_rsp_o.pready |-> apb_req_i.psel && apb_req_i.penable);
+
+  a_held_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_q |-> apb_req_i.psel && apb_req_i.penable);
+
+  a_gated_write_completes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gated_write |-> write);
 
   a_ready_low_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !apb_rsp_o.pready);

@@ -53,13 +53,16 @@ module bmcr_regs_commit
   logic [NumStreams-1:0] fresh_q;
   logic [StreamW-1:0] current_q;
   // the checked stream's shadow as it stood at its turn
-  bmcr_stream_ctl_t work_q;
+  bmcr_stream_ctl_t work;
   logic [StepW-1:0] step_q;
   logic [SpanW-1:0] span_end_q;
   logic overlap_q;
-  bmcr_stream_ctl_t active_q[NumStreams];
+  bmcr_stream_ctl_t active[NumStreams];
   // an accepted partition ends inside the buffer
-  logic [EndW-1:0] active_end_q[NumStreams];
+  logic [EndW-1:0] active_end[NumStreams];
+  // refused streams, whose active enable reads low
+  logic [NumStreams-1:0] stopped_q;
+  logic [NumStreams-1:0] enabled;
   logic [NumStreams-1:0] restart_q;
   logic [NumStreams-1:0] refuse_q;
   refusal_e refusal_q[NumStreams];
@@ -94,34 +97,36 @@ module bmcr_regs_commit
   assign taken = (state_q == SeqIdle && pick_valid) ? NumStreams'(1) << pick : '0;
 
   // base + C x D, taking C from its top bit down
+  logic channel_bit;
   logic [SpanW-1:0] span_step;
 
-  assign span_step = (span_end_q << 1) + (work_q.channels[step_q] ? SpanW'(work_q.depth) : '0);
+  assign channel_bit = (work.channels & (ChanW'(1) << step_q)) != '0;
+  assign span_step   = (span_end_q << 1) + (channel_bit ? SpanW'(work.depth) : '0);
 
   // overlap with one other stream a cycle
   logic [StreamW-1:0] other;
   logic hit;
 
   assign other = StreamW'(step_q);
-  assign hit = (other != current_q) && active_q[other].enable && !fresh_q[other] &&
-      (work_q.base < active_end_q[other]) && (SpanW'(active_q[other].base) < span_end_q);
+  assign hit = (other != current_q) && enabled[other] && !fresh_q[other] &&
+      (work.base < active_end[other]) && (SpanW'(active[other].base) < span_end_q);
 
   // decision
   logic [NeedW-1:0] depth_needed;
   refusal_e refusal;
   logic accept;
 
-  assign depth_needed = NeedW'(work_q.fill_target) + TapMargin + NeedW'(work_q.packet_frames);
+  assign depth_needed = NeedW'(work.fill_target) + TapMargin + NeedW'(work.packet_frames);
 
   always_comb begin
     refusal = RefuseNone;
-    if (!work_q.enable) begin
+    if (!work.enable) begin
       refusal = RefuseNone;
-    end else if (work_q.rate == bmcr_rate_e'(2'd3)) begin
+    end else if (work.rate == bmcr_rate_e'(2'd3)) begin
       refusal = RefuseRate;
-    end else if (!channels_ok(work_q.channels, work_q.rate)) begin
+    end else if (!channels_ok(work.channels, work.rate)) begin
       refusal = RefuseChannels;
-    end else if (NeedW'(work_q.depth) < depth_needed) begin
+    end else if (NeedW'(work.depth) < depth_needed) begin
       refusal = RefuseDepth;
     end else if (span_end_q > BufWords) begin
       refusal = RefuseFit;
@@ -137,7 +142,6 @@ module bmcr_regs_commit
     if (!rst_ni) begin
       state_q <= SeqIdle;
       current_q <= '0;
-      work_q <= '0;
       step_q <= '0;
       span_end_q <= '0;
       overlap_q <= 1'b0;
@@ -146,7 +150,6 @@ module bmcr_regs_commit
         SeqIdle: begin
           if (pick_valid) begin
             current_q <= pick;
-            work_q <= shadow_i[pick];
             step_q <= TopBit;
             span_end_q <= '0;
             overlap_q <= 1'b0;
@@ -161,7 +164,7 @@ module bmcr_regs_commit
           end
         end
         SeqBase: begin
-          span_end_q <= span_end_q + SpanW'(work_q.base);
+          span_end_q <= span_end_q + SpanW'(work.base);
           step_q <= '0;
           state_q <= SeqOverlap;
         end
@@ -197,15 +200,67 @@ module bmcr_regs_commit
     end
   end
 
-  // active configuration; a refused stream stops and gives up its partition, so the restart goes
-  // out either way
+  // work copy, loaded through its own clock gate when a turn starts
+  logic work_clk;
+
+  bmcr_regs_clock_gate u_work_gate (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(taken != '0),
+      .clk_o   (work_clk)
+  );
+
+  always_ff @(posedge work_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      work <= '0;
+    end else begin
+      work <= shadow_i[pick];
+    end
+  end
+
+  // active configuration, each stream written through its own clock gate on an accept; a
+  // refused stream stops and gives up its partition, so the restart goes out either way
+  logic [NumStreams-1:0] copy;
+
+  assign copy = (state_q == SeqDecide && accept) ? NumStreams'(1) << current_q : '0;
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_active
+    logic active_clk;
+    bmcr_stream_ctl_t active_q;
+    logic [EndW-1:0] active_end_q;
+
+    bmcr_regs_clock_gate u_gate (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .enable_i(copy[s]),
+        .clk_o   (active_clk)
+    );
+
+    always_ff @(posedge active_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        active_q <= '0;
+        active_end_q <= '0;
+      end else begin
+        active_q <= work;
+        active_end_q <= EndW'(span_end_q);
+      end
+    end
+
+    assign enabled[s] = active_q.enable && !stopped_q[s];
+    assign active_end[s] = active_end_q;
+
+    always_comb begin
+      active[s] = active_q;
+      active[s].enable = enabled[s];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restart_q <= '0;
       refuse_q  <= '0;
+      stopped_q <= '0;
       for (int s = 0; s < NumStreams; s++) begin
-        active_q[s] <= '0;
-        active_end_q[s] <= '0;
         refusal_q[s] <= RefuseNone;
       end
     end else begin
@@ -214,18 +269,13 @@ module bmcr_regs_commit
       if (state_q == SeqDecide) begin
         restart_q[current_q] <= 1'b1;
         refusal_q[current_q] <= refusal;
-        refuse_q[current_q] <= !accept;
-        active_end_q[current_q] <= accept ? EndW'(span_end_q) : active_end_q[current_q];
-        if (accept) begin
-          active_q[current_q] <= work_q;
-        end else begin
-          active_q[current_q].enable <= 1'b0;
-        end
+        refuse_q[current_q]  <= !accept;
+        stopped_q[current_q] <= !accept;
       end
     end
   end
 
-  assign active_o = active_q;
+  assign active_o = active;
   assign restart_o = restart_q;
   assign refuse_o = refuse_q;
   assign busy_o = (state_q != SeqIdle) || (pending_q != '0) || (restart_q != '0);
@@ -236,14 +286,6 @@ module bmcr_regs_commit
   end
 
 `ifndef SYNTHESIS
-  logic [NumStreams-1:0] enabled;
-
-  always_comb begin
-    for (int s = 0; s < NumStreams; s++) begin
-      enabled[s] = active_q[s].enable;
-    end
-  end
-
   // verilog_format: off
   a_one_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(restart_q));
@@ -264,12 +306,12 @@ module bmcr_regs_commit
 
   a_work_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q != SeqIdle |=> $stable(work_q));
+      state_q != SeqIdle |=> $stable(work));
 
   a_accepted_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      restart_q != '0 && (restart_q & refuse_q) == '0 && active_q[current_q].enable |->
-      SpanW'(active_end_q[current_q]) <= BufWords);
+      restart_q != '0 && (restart_q & refuse_q) == '0 && enabled[current_q] |->
+      SpanW'(active_end[current_q]) <= BufWords);
 
   // no two enabled partitions share a word, except one still waiting for its enable commit check
   for (genvar i = 0; i < NumStreams; i++) begin : g_apart_first
@@ -277,7 +319,7 @@ module bmcr_regs_commit
       a_partitions_apart :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           enabled[i] && enabled[j] && !fresh_q[i] && !fresh_q[j] |->
-          active_end_q[i] <= active_q[j].base || active_end_q[j] <= active_q[i].base);
+          active_end[i] <= active[j].base || active_end[j] <= active[i].base);
     end
   end
   // verilog_format: on

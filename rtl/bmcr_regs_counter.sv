@@ -18,7 +18,7 @@ module bmcr_regs_counter
     output logic [   Width-1:0] read_data_o
 );
 
-  logic [Width-1:0] count_q[Counters];
+  logic [Width-1:0] count[Counters];
   logic [Counters-1:0] pending_q;
 
   // one-hot selects, counter s * Kinds + k
@@ -51,6 +51,8 @@ module bmcr_regs_counter
   always_comb begin
     if (read_i) begin
       candidates = read & (pending_q | event_i);
+    end else if (clear_i) begin
+      candidates = '0;
     end else if (repeated != '0) begin
       candidates = repeated;
     end else if (from_pending) begin
@@ -66,33 +68,49 @@ module bmcr_regs_counter
   always_comb begin
     operand = '0;
     for (int c = 0; c < Counters; c++) begin
-      operand |= select[c] ? count_q[c] : '0;
+      operand |= select[c] ? count[c] : '0;
     end
   end
 
   assign incremented = (operand == '1) ? operand : operand + 1'b1;
 
-  // a clear wins over a served increment and counts an event of its own cycle
+  // a clear takes the write for its own counter and counts an event of its own cycle; no
+  // increment is served in its cycle
+  logic [Width-1:0] count_next;
+
+  assign count_next = clear_i ? Width'((clear & event_i) != '0) : incremented;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
-      for (int c = 0; c < Counters; c++) begin
-        count_q[c] <= '0;
-      end
+    end else if (from_pending) begin
+      pending_q <= ((pending_q & ~serve) | event_i) & ~clear;
     end else begin
-      if (from_pending) begin
-        pending_q <= ((pending_q & ~serve) | event_i) & ~clear;
+      pending_q <= event_i & ~serve & ~clear;
+    end
+  end
+
+  // each counter is written through its own clock gate
+  for (genvar c = 0; c < Counters; c++) begin : g_count
+    logic count_clk;
+    logic [Width-1:0] count_q;
+
+    bmcr_regs_clock_gate u_gate (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .enable_i(clear[c] || serve[c]),
+        .clk_o   (count_clk)
+    );
+
+    always_ff @(posedge count_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q <= '0;
       end else begin
-        pending_q <= event_i & ~serve & ~clear;
-      end
-      for (int c = 0; c < Counters; c++) begin
-        if (clear[c]) begin
-          count_q[c] <= Width'(event_i[c]);
-        end else if (serve[c]) begin
-          count_q[c] <= incremented;
-        end
+        count_q <= count_next;
       end
     end
+
+    assign count[c] = count_q;
   end
 
   assign read_data_o = operand;
@@ -104,7 +122,10 @@ module bmcr_regs_counter
 
   a_served_when_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !read_i && (pending_q | event_i) != '0 |-> serve != '0);
+      !read_i && !clear_i && (pending_q | event_i) != '0 |-> serve != '0);
+
+  a_clear_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |-> !read_i && serve == '0);
 
   a_read_selects_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> $onehot(read));

@@ -66,56 +66,105 @@ module bmcr_regs_stream
     return merged;
   endfunction
 
-  bmcr_stream_ctl_t shadow_q;
-  logic [EventW-1:0] event_enable_q;
+  bmcr_stream_ctl_t shadow;
+  logic [EventW-1:0] event_enable;
   logic [EventW-1:0] events_q;
 
-  // shadow configuration, each byte lane written alone
+  // shadow configuration and event enables
   logic [ApbDataW-1:0] cfg_word;
+  logic [ApbDataW-1:0] base_word;
+  logic [ApbDataW-1:0] depth_word;
+  logic [ApbDataW-1:0] fill_target_word;
+  logic [ApbDataW-1:0] packet_frames_word;
+  logic [ApbDataW-1:0] latency_word;
+  logic [ApbDataW-1:0] event_enable_word;
 
-  assign cfg_word = ApbDataW'(shadow_q.enable) | (ApbDataW'(shadow_q.channels) << CfgChannelsLsb) |
-      (ApbDataW'(shadow_q.rate) << CfgRateLsb);
+  bmcr_regs_word #(
+      .Mask(32'h0003_1F01)
+  ) u_cfg (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (write_i && word_i == WordCfg),
+      .strobe_i(strobe_i),
+      .wdata_i (wdata_i),
+      .value_o (cfg_word)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shadow_q <= '0;
-      event_enable_q <= '0;
-    end else if (write_i) begin
-      unique case (word_i)
-        WordCfg: begin
-          if (strobe_i[0]) begin
-            shadow_q.enable <= wdata_i[0];
-          end
-          if (strobe_i[CfgChannelsLsb/8]) begin
-            shadow_q.channels <= wdata_i[CfgChannelsLsb+:ChanW];
-          end
-          if (strobe_i[CfgRateLsb/8]) begin
-            shadow_q.rate <= bmcr_rate_e'(wdata_i[CfgRateLsb+:StreamW]);
-          end
-        end
-        WordBase: begin
-          shadow_q.base <= BufAddrW'(merge_lanes(ApbDataW'(shadow_q.base), wdata_i, strobe_i));
-        end
-        WordDepth: begin
-          shadow_q.depth <= SlotW'(merge_lanes(ApbDataW'(shadow_q.depth), wdata_i, strobe_i));
-        end
-        WordFillTarget: begin
-          shadow_q.fill_target <=
-              SlotW'(merge_lanes(ApbDataW'(shadow_q.fill_target), wdata_i, strobe_i));
-        end
-        WordPacketFrames: begin
-          if (strobe_i[0]) begin
-            shadow_q.packet_frames <= wdata_i[7:0];
-          end
-        end
-        WordLatency: shadow_q.latency_ns <= merge_lanes(shadow_q.latency_ns, wdata_i, strobe_i);
-        WordEventEnable: begin
-          event_enable_q <= EventW'(merge_lanes(ApbDataW'(event_enable_q), wdata_i, strobe_i));
-        end
-        default: ;
-      endcase
-    end
-  end
+  bmcr_regs_word #(
+      .Mask(32'h0000_3FFF)
+  ) u_base (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (write_i && word_i == WordBase),
+      .strobe_i(strobe_i),
+      .wdata_i (wdata_i),
+      .value_o (base_word)
+  );
+
+  bmcr_regs_word #(
+      .Mask(32'h0000_3FFF)
+  ) u_depth (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (write_i && word_i == WordDepth),
+      .strobe_i(strobe_i),
+      .wdata_i (wdata_i),
+      .value_o (depth_word)
+  );
+
+  bmcr_regs_word #(
+      .Mask(32'h0000_3FFF)
+  ) u_fill_target (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (write_i && word_i == WordFillTarget),
+      .strobe_i(strobe_i),
+      .wdata_i (wdata_i),
+      .value_o (fill_target_word)
+  );
+
+  bmcr_regs_word #(
+      .Mask(32'h0000_00FF)
+  ) u_packet_frames (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (write_i && word_i == WordPacketFrames),
+      .strobe_i(strobe_i),
+      .wdata_i (wdata_i),
+      .value_o (packet_frames_word)
+  );
+
+  bmcr_regs_word #(
+      .Mask(32'hFFFF_FFFF)
+  ) u_latency (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (write_i && word_i == WordLatency),
+      .strobe_i(strobe_i),
+      .wdata_i (wdata_i),
+      .value_o (latency_word)
+  );
+
+  bmcr_regs_word #(
+      .Mask(32'h0000_03FF)
+  ) u_event_enable (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (write_i && word_i == WordEventEnable),
+      .strobe_i(strobe_i),
+      .wdata_i (wdata_i),
+      .value_o (event_enable_word)
+  );
+
+  assign shadow.enable = cfg_word[0];
+  assign shadow.channels = cfg_word[CfgChannelsLsb+:ChanW];
+  assign shadow.rate = bmcr_rate_e'(cfg_word[CfgRateLsb+:StreamW]);
+  assign shadow.base = base_word[BufAddrW-1:0];
+  assign shadow.depth = depth_word[SlotW-1:0];
+  assign shadow.fill_target = fill_target_word[SlotW-1:0];
+  assign shadow.packet_frames = packet_frames_word[7:0];
+  assign shadow.latency_ns = latency_word;
+  assign event_enable = event_enable_word[EventW-1:0];
 
   // events, set wins over clear
   logic [EventW-1:0] event_set;
@@ -151,12 +200,12 @@ module bmcr_regs_stream
   always_comb begin
     unique case (read_word_i)
       WordCfg: rdata_o = cfg_word;
-      WordBase: rdata_o = ApbDataW'(shadow_q.base);
-      WordDepth: rdata_o = ApbDataW'(shadow_q.depth);
-      WordFillTarget: rdata_o = ApbDataW'(shadow_q.fill_target);
-      WordPacketFrames: rdata_o = ApbDataW'(shadow_q.packet_frames);
-      WordLatency: rdata_o = shadow_q.latency_ns;
-      WordEventEnable: rdata_o = ApbDataW'(event_enable_q);
+      WordBase: rdata_o = base_word;
+      WordDepth: rdata_o = depth_word;
+      WordFillTarget: rdata_o = fill_target_word;
+      WordPacketFrames: rdata_o = packet_frames_word;
+      WordLatency: rdata_o = latency_word;
+      WordEventEnable: rdata_o = event_enable_word;
       WordState: begin
         rdata_o = ApbDataW'(status_i.state) | (ApbDataW'(locked_i) << StateLockBit) |
             (ApbDataW'(refusal_i) << StateRefusalLsb);
@@ -170,8 +219,8 @@ module bmcr_regs_stream
     endcase
   end
 
-  assign shadow_o = shadow_q;
-  assign irq_o = (events_q & event_enable_q) != '0;
+  assign shadow_o = shadow;
+  assign irq_o = (events_q & event_enable) != '0;
 
   logic unused_ratio;
 
