@@ -1,8 +1,8 @@
 module bmcr_regs_stream
   import bmcr_pkg::*;
 #(
-    parameter  int unsigned WordW = 4,
-    localparam int unsigned Words = 2 ** WordW
+    parameter  int unsigned WordW    = 4,
+    localparam int unsigned RefusalW = 3
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -10,24 +10,26 @@ module bmcr_regs_stream
     input  logic                [     WordW-1:0] word_i,
     input  logic                [  ApbDataW-1:0] wdata_i,
     input  logic                [ApbDataW/8-1:0] strobe_i,
+    input  logic                [     WordW-1:0] read_word_i,
     input  bmcr_ingress_evt_t                    ingress_evt_i,
     input  bmcr_sched_evt_t                      sched_evt_i,
     input  logic                                 refuse_i,
+    input  logic                [  RefusalW-1:0] refusal_i,
     input  bmcr_stream_status_t                  status_i,
     input  logic                                 locked_i,
     input  logic                                 lock_change_i,
     input  logic signed         [    ErrorW-1:0] phase_error_i,
     output bmcr_stream_ctl_t                     shadow_o,
     output logic                                 irq_o,
-    output logic                [  ApbDataW-1:0] words_o      [Words]
+    output logic                [  ApbDataW-1:0] rdata_o
 );
 
   localparam int unsigned StrobeW = ApbDataW / 8;
   localparam int unsigned EventW = 10;
-  localparam int unsigned CountW = 32;
   localparam int unsigned CfgChannelsLsb = 8;
   localparam int unsigned CfgRateLsb = 16;
   localparam int unsigned StateLockBit = 4;
+  localparam int unsigned StateRefusalLsb = 8;
 
   // word offsets within the stream page
   localparam logic [WordW-1:0] WordCfg = 4'h0;
@@ -41,9 +43,6 @@ module bmcr_regs_stream
   localparam logic [WordW-1:0] WordFill = 4'h9;
   localparam logic [WordW-1:0] WordRatio = 4'hA;
   localparam logic [WordW-1:0] WordPhaseError = 4'hB;
-  localparam logic [WordW-1:0] WordLateCount = 4'hC;
-  localparam logic [WordW-1:0] WordMissingCount = 4'hD;
-  localparam logic [WordW-1:0] WordDiscontCount = 4'hE;
   localparam logic [WordW-1:0] WordEvents = 4'hF;
 
   // event bits
@@ -58,71 +57,119 @@ module bmcr_regs_stream
   localparam int unsigned EvLockChange = 8;
   localparam int unsigned EvCommitError = 9;
 
-  bmcr_stream_ctl_t shadow_q;
-  logic [EventW-1:0] event_enable_q;
-  logic [EventW-1:0] events_q;
-  logic [CountW-1:0] late_count;
-  logic [CountW-1:0] missing_count;
-  logic [CountW-1:0] discont_count;
-
-  // register words
-  always_comb begin
-    words_o = '{default: '0};
-    words_o[WordCfg] = ApbDataW'(shadow_q.enable) |
-        (ApbDataW'(shadow_q.channels) << CfgChannelsLsb) | (ApbDataW'(shadow_q.rate) << CfgRateLsb);
-    words_o[WordBase] = ApbDataW'(shadow_q.base);
-    words_o[WordDepth] = ApbDataW'(shadow_q.depth);
-    words_o[WordFillTarget] = ApbDataW'(shadow_q.fill_target);
-    words_o[WordPacketFrames] = ApbDataW'(shadow_q.packet_frames);
-    words_o[WordLatency] = shadow_q.latency_ns;
-    words_o[WordEventEnable] = ApbDataW'(event_enable_q);
-    words_o[WordState] = ApbDataW'(status_i.state) | (ApbDataW'(locked_i) << StateLockBit);
-    words_o[WordFill] = status_i.fill;
-    words_o[WordRatio] = ApbDataW'(status_i.ratio - RatioOne);
-    words_o[WordPhaseError] = phase_error_i;
-    words_o[WordLateCount] = late_count;
-    words_o[WordMissingCount] = missing_count;
-    words_o[WordDiscontCount] = discont_count;
-    words_o[WordEvents] = ApbDataW'(events_q);
-  end
-
-  // shadow configuration
-  logic [ApbDataW-1:0] merged;
-  logic [ApbDataW-1:0] lanes;
-
-  always_comb begin
+  function automatic logic [ApbDataW-1:0] merge_lanes(
+      logic [ApbDataW-1:0] old_word, logic [ApbDataW-1:0] new_word, logic [StrobeW-1:0] strobe);
+    logic [ApbDataW-1:0] merged;
     for (int b = 0; b < StrobeW; b++) begin
-      lanes[8*b+:8] = {8{strobe_i[b]}};
+      merged[8*b+:8] = strobe[b] ? new_word[8*b+:8] : old_word[8*b+:8];
     end
-  end
+    return merged;
+  endfunction
 
-  assign merged = (wdata_i & lanes) | (words_o[word_i] & ~lanes);
+  bmcr_stream_ctl_t shadow;
+  logic [EventW-1:0] event_enable;
+  logic [EventW-1:0] events_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shadow_q <= '0;
-      event_enable_q <= '0;
-    end else if (write_i) begin
-      unique case (word_i)
-        WordCfg: begin
-          shadow_q.enable <= merged[0];
-          shadow_q.channels <= merged[CfgChannelsLsb+:ChanW];
-          shadow_q.rate <= bmcr_rate_e'(merged[CfgRateLsb+:StreamW]);
-        end
-        WordBase: shadow_q.base <= merged[BufAddrW-1:0];
-        WordDepth: shadow_q.depth <= merged[SlotW-1:0];
-        WordFillTarget: shadow_q.fill_target <= merged[SlotW-1:0];
-        WordPacketFrames: shadow_q.packet_frames <= merged[7:0];
-        WordLatency: shadow_q.latency_ns <= merged;
-        WordEventEnable: event_enable_q <= merged[EventW-1:0];
-        default: ;
-      endcase
-    end
-  end
+  // shadow configuration and event enables
+  logic [ApbDataW-1:0] cfg_word;
+  logic [ApbDataW-1:0] base_word;
+  logic [ApbDataW-1:0] depth_word;
+  logic [ApbDataW-1:0] fill_target_word;
+  logic [ApbDataW-1:0] packet_frames_word;
+  logic [ApbDataW-1:0] latency_word;
+  logic [ApbDataW-1:0] event_enable_word;
+
+  bmcr_regs_word #(
+      .Mask(32'h0003_1F01)
+  ) u_cfg (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (write_i && word_i == WordCfg),
+      .strobe_i(strobe_i),
+      .wdata_i (wdata_i),
+      .value_o (cfg_word)
+  );
+
+  bmcr_regs_word #(
+      .Mask(32'h0000_3FFF)
+  ) u_base (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (write_i && word_i == WordBase),
+      .strobe_i(strobe_i),
+      .wdata_i (wdata_i),
+      .value_o (base_word)
+  );
+
+  bmcr_regs_word #(
+      .Mask(32'h0000_3FFF)
+  ) u_depth (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (write_i && word_i == WordDepth),
+      .strobe_i(strobe_i),
+      .wdata_i (wdata_i),
+      .value_o (depth_word)
+  );
+
+  bmcr_regs_word #(
+      .Mask(32'h0000_3FFF)
+  ) u_fill_target (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (write_i && word_i == WordFillTarget),
+      .strobe_i(strobe_i),
+      .wdata_i (wdata_i),
+      .value_o (fill_target_word)
+  );
+
+  bmcr_regs_word #(
+      .Mask(32'h0000_00FF)
+  ) u_packet_frames (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (write_i && word_i == WordPacketFrames),
+      .strobe_i(strobe_i),
+      .wdata_i (wdata_i),
+      .value_o (packet_frames_word)
+  );
+
+  bmcr_regs_word #(
+      .Mask(32'hFFFF_FFFF)
+  ) u_latency (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (write_i && word_i == WordLatency),
+      .strobe_i(strobe_i),
+      .wdata_i (wdata_i),
+      .value_o (latency_word)
+  );
+
+  bmcr_regs_word #(
+      .Mask(32'h0000_03FF)
+  ) u_event_enable (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (write_i && word_i == WordEventEnable),
+      .strobe_i(strobe_i),
+      .wdata_i (wdata_i),
+      .value_o (event_enable_word)
+  );
+
+  assign shadow.enable = cfg_word[0];
+  assign shadow.channels = cfg_word[CfgChannelsLsb+:ChanW];
+  assign shadow.rate = bmcr_rate_e'(cfg_word[CfgRateLsb+:StreamW]);
+  assign shadow.base = base_word[BufAddrW-1:0];
+  assign shadow.depth = depth_word[SlotW-1:0];
+  assign shadow.fill_target = fill_target_word[SlotW-1:0];
+  assign shadow.packet_frames = packet_frames_word[7:0];
+  assign shadow.latency_ns = latency_word;
+  assign event_enable = event_enable_word[EventW-1:0];
 
   // events, set wins over clear
   logic [EventW-1:0] event_set;
   logic [EventW-1:0] event_clear;
+  logic [EventW-1:0] clear_lanes;
 
   always_comb begin
     event_set = '0;
@@ -138,7 +185,8 @@ module bmcr_regs_stream
     event_set[EvCommitError] = refuse_i;
   end
 
-  assign event_clear = (write_i && word_i == WordEvents) ? EventW'(wdata_i & lanes) : '0;
+  assign clear_lanes = EventW'(merge_lanes('0, wdata_i, strobe_i));
+  assign event_clear = (write_i && word_i == WordEvents) ? clear_lanes : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -148,39 +196,35 @@ module bmcr_regs_stream
     end
   end
 
-  // counters, an increment wins over a clear
-  bmcr_regs_counter #(
-      .Width(CountW)
-  ) u_late_count (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .increment_i(ingress_evt_i.late),
-      .clear_i    (write_i && word_i == WordLateCount),
-      .count_o    (late_count)
-  );
+  // page word for the read path; the counters are read from the counter array
+  always_comb begin
+    unique case (read_word_i)
+      WordCfg: rdata_o = cfg_word;
+      WordBase: rdata_o = base_word;
+      WordDepth: rdata_o = depth_word;
+      WordFillTarget: rdata_o = fill_target_word;
+      WordPacketFrames: rdata_o = packet_frames_word;
+      WordLatency: rdata_o = latency_word;
+      WordEventEnable: rdata_o = event_enable_word;
+      WordState: begin
+        rdata_o = ApbDataW'(status_i.state) | (ApbDataW'(locked_i) << StateLockBit) |
+            (ApbDataW'(refusal_i) << StateRefusalLsb);
+      end
+      WordFill: rdata_o = status_i.fill;
+      // one is 2^32, so the low bits of the ratio are the ratio minus one
+      WordRatio: rdata_o = status_i.ratio[ApbDataW-1:0];
+      WordPhaseError: rdata_o = phase_error_i;
+      WordEvents: rdata_o = ApbDataW'(events_q);
+      default: rdata_o = '0;
+    endcase
+  end
 
-  bmcr_regs_counter #(
-      .Width(CountW)
-  ) u_missing_count (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .increment_i(ingress_evt_i.missing),
-      .clear_i    (write_i && word_i == WordMissingCount),
-      .count_o    (missing_count)
-  );
+  assign shadow_o = shadow;
+  assign irq_o = (events_q & event_enable) != '0;
 
-  bmcr_regs_counter #(
-      .Width(CountW)
-  ) u_discont_count (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .increment_i(ingress_evt_i.discont),
-      .clear_i    (write_i && word_i == WordDiscontCount),
-      .count_o    (discont_count)
-  );
+  logic unused_ratio;
 
-  assign shadow_o = shadow_q;
-  assign irq_o = (events_q & event_enable_q) != '0;
+  assign unused_ratio = ^status_i.ratio[RatioW-1:ApbDataW];
 
 `ifndef SYNTHESIS
   // verilog_format: off
