@@ -161,6 +161,8 @@ Let e be the next expected index of the stream (the commit index), D the stream'
 
 An accepted packet is written frame by frame. While the stream plays, a frame whose index would reach the playout tail plus D stops the writes, the rest of the packet is discarded and an ``OVERRUN`` event is reported. The same test is made on the first beat, and a packet whose first frame fails it is dropped whole. While the stream waits or aligns, the newest samples overwrite the oldest and no overrun is reported.
 
+Around a gap the stream ramps down to silence over the 24 frames before the gap's first missing index and back up over the 24 frames after its last, one 6 dB step per frame, so every missing sample plays as zero. A second gap that arrives before the playout has passed the end of the first plus 24 frames joins it: the stream stays silent from the first gap to the end of the second, including the samples received between them, and ramps up after the second. The playout's position is the index of the frame it reads (floor(x) for a resampled stream), and a gap that arrives while the stream is not playing always joins a gap still recorded. A start or resynchronization forgets earlier gaps.
+
 The commit index counts complete frames only. A sample becomes visible to the playout once its whole frame is written. The packet's timestamp is stored when ``tlast`` is consumed, and only if the packet's first frame was committed. The timestamp queue of a stream holds 32 entries and a full queue drops the new timestamp, never samples.
 
 Codec ports

@@ -208,7 +208,17 @@ Sample b of a packet has channel ``b mod C``. The write address starts at ``base
 
 A start or resynchronization sets the commit index and first valid index to the packet's first index and the commit slot to zero, clears the gap record, discards that stream's queued timestamps and pulses ``resync_o``. The first valid index then follows the commit index so that ``commit_index - first_valid`` never exceeds D. This keeps every index comparison of the playout within 2^31.
 
-A gap writes zero to indices e to ``first_index`` - 1 of every channel with ``fill`` set, before the packet's own samples, and records ``gap_start = e`` and ``gap_end = first_index`` in ``pub_o``. The commit index moves over the gap frame by frame. A newer gap replaces the record.
+A gap writes zero to indices e to ``first_index`` - 1 of every channel with ``fill`` set, before the packet's own samples, and records ``gap_start = e`` and ``gap_end = first_index`` in ``pub_o``. The commit index moves over the gap frame by frame.
+
+Each stream keeps one gap record, and the playout mutes around it. A second gap that arrives while the playout still ramps around the first must not shorten that ramp, so a new gap merges into a valid record until the playout has passed the record's end plus the 24-frame ramp. A merge keeps ``gap_start`` and sets ``gap_end`` to the new packet's first index. Otherwise the new gap replaces the record. The read position of the playout is ``play_i[s].tail + 31``, which is the read index of the reference and floor(x) of a resampled stream. The playout has passed the ramp when ``tail + 31 - (gap_end + 24)``, taken as a signed 32-bit difference, is zero or more, with the tail captured when the first beat is classified. The audio received between two merged gaps is muted with them, and the ramp back to full level starts after the last gap.
+
+The special cases have these outcomes:
+
+* While ``play_i[s].valid`` is low, and after a start or resynchronization until the scheduler has dropped ``play_i[s].valid`` once, the playout has passed nothing. Every gap then merges into a valid record, and a stream that starts playing inside the merged record stays silent up to its end.
+* A start, a resynchronization and a restart clear the record, so the next gap is recorded on its own.
+* A gap that starts exactly at the recorded ``gap_end`` extends the record, so the two read as one gap. This happens when the packet that ended the first gap committed no frame, for example a malformed packet shorter than one frame.
+* With the read position exactly at ``gap_end + 24`` the ramp is complete, and a new gap replaces the record.
+* A decided packet of a playing stream whose playout has passed the ramp clears ``gap_valid``. No mute target changes, because the read position is already beyond ``gap_end``, and a record is never compared with a read position more than 2^31 away.
 
 The overrun test of frame n is ``n - tail >= D``. A packet cut by overrun commits the frames before the cut. A packet whose beat count is not a multiple of C reports ``MALFORMED`` and discards its incomplete last frame. Only one event of each kind is reported per packet.
 

@@ -131,6 +131,9 @@ module bmcr_ingress
   logic [IndexW-1:0] index_diff_q;
   logic [IndexW-1:0] tail_diff_q;
   logic [IndexW-1:0] horizon_diff_q;
+  logic [IndexW-1:0] ramp_diff_q;
+  logic ramp_passed_q;
+  logic gap_merge;
   logic signed [SumW-1:0] time_sum_q;
   logic late_by_time_q;
   logic [1:0] settle_q;
@@ -353,6 +356,7 @@ module bmcr_ingress
       slot_addr_q <= packet_cfg.base + commit_slot_q[stream_q];
       tail_diff_q <= first_index_q - play_i[stream_q].tail;
       horizon_diff_q <= first_index_q - play_i[stream_q].horizon;
+      ramp_diff_q <= play_i[stream_q].tail - gap_end_q[stream_q];
     end
   end
 
@@ -409,6 +413,7 @@ module bmcr_ingress
       horizon_behind_q <= 1'b0;
       first_overrun_q <= 1'b0;
       late_by_time_q <= 1'b0;
+      ramp_passed_q <= 1'b0;
     end else if (state_q == PktCompare) begin
       late_by_time_q <= time_sum_q[SumW-1] || (time_sum_q == '0);
       far_q <= ((index_wide + depth_wide) < 0) || ((index_wide - depth_wide) >= 0);
@@ -416,6 +421,10 @@ module bmcr_ingress
       index_equal_q <= (index_diff_q == '0);
       horizon_behind_q <= horizon_diff_q[IndexW-1] || (horizon_diff_q == '0);
       first_overrun_q <= play_valid_q && ((tail_wide - depth_wide) >= 0);
+      // the read position is the tail plus 31, so it has passed the end of the
+      // recorded gap's ramp once tail - gap_end >= 24 - 31
+      ramp_passed_q <= play_valid_q &&
+          (signed'(ramp_diff_q) >= -signed'(IndexW'(HistoryTaps - MuteShift)));
     end
   end
 
@@ -596,6 +605,9 @@ module bmcr_ingress
     end
   end
 
+  // a gap met before the playout is through the recorded gap's ramp extends the record
+  assign gap_merge = gap_valid_q[stream_q] && !ramp_passed_q;
+
   // per-stream indices
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream
     logic current;
@@ -644,8 +656,12 @@ module bmcr_ingress
           first_valid_q[s] <= first_index_q;
         end else if (deciding && current && (outcome == OutGap)) begin
           gap_valid_q[s] <= 1'b1;
-          gap_start_q[s] <= commit_q;
-          gap_end_q[s]   <= first_index_q;
+          if (!gap_merge) begin
+            gap_start_q[s] <= commit_q;
+          end
+          gap_end_q[s] <= first_index_q;
+        end else if (deciding && current && ramp_passed_q) begin
+          gap_valid_q[s] <= 1'b0;
         end else if (commit_step && current) begin
           commit_index_q[s] <= commit_index_q[s] + 1'b1;
           commit_slot_q[s]  <= (commit_slot_next == packet_cfg.depth) ? '0 : commit_slot_next;
