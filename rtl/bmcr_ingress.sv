@@ -31,10 +31,9 @@ module bmcr_ingress
 
   localparam int unsigned BeatDepth = 8;
   localparam int unsigned PresW = 32;
-  localparam int unsigned LatencyW = 32;
   localparam int unsigned WideW = IndexW + 1;
   localparam int unsigned SumW = IndexW + 2;
-  localparam int unsigned DueHighW = DueW - PresW;
+  localparam int unsigned ReadLead = HistoryTaps - MuteShift;
 
   typedef struct packed {
     logic [SampleW-1:0] sample;
@@ -44,24 +43,20 @@ module bmcr_ingress
   typedef struct packed {
     logic [StreamW-1:0] stream;
     logic [IndexW-1:0] first_index;
-    logic [PresW-1:0] pres_time;
+    logic [PresW-1:0] time_diff;
     logic [DueW-1:0] arrival_ns;
   } header_t;
 
-  // the part of a stream's configuration the ingress uses
+  // the ring of the packet in progress
   typedef struct packed {
-    logic enable;
     logic [ChanW-1:0] channels;
     logic [BufAddrW-1:0] base;
     logic [SlotW-1:0] depth;
-    logic [LatencyW-1:0] latency_ns;
   } ring_cfg_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     PktIdle,
     PktLoad,
-    PktDiffer,
-    PktCompare,
     PktDecide,
     PktSettle,
     PktFill,
@@ -90,6 +85,7 @@ module bmcr_ingress
   logic beat_valid;
   logic beat_pop;
   logic header_valid_q;
+  logic header_fresh_q;
   logic header_push;
   logic header_take;
   logic header_pop;
@@ -98,43 +94,29 @@ module bmcr_ingress
   logic in_packet_q;
 
   // stream state
-  ring_cfg_t cfg_q[NumStreams];
-  logic [NumStreams-1:0] active_q;
+  bmcr_ingress_pub_t stream_state_q[NumStreams];
   logic [NumStreams-1:0] restart_pending_q;
   logic [NumStreams-1:0] play_mask_q;
-  logic [NumStreams-1:0] gap_valid_q;
-  logic [IndexW-1:0] commit_index_q[NumStreams];
-  logic [SlotW-1:0] commit_slot_q[NumStreams];
-  logic [IndexW-1:0] first_valid_q[NumStreams];
-  logic [IndexW-1:0] gap_start_q[NumStreams];
-  logic [IndexW-1:0] gap_end_q[NumStreams];
-  logic [NumStreams-1:0] resync_q;
-  bmcr_ingress_evt_t evt_q[NumStreams];
   logic [NumStreams-1:0] locked;
   logic [NumStreams-1:0] restart_apply;
   logic [NumStreams-1:0] ts_flush;
   logic [NumStreams-1:0] play_valid;
+  logic resync_q;
+  bmcr_ingress_evt_t evt_q;
+  logic [StreamW-1:0] evt_stream_q;
 
   // packet state
   pkt_state_e state_q;
   logic [StreamW-1:0] stream_q;
-  logic [IndexW-1:0] first_index_q;
+  ring_cfg_t ring_q;
   logic enable_q;
   logic stream_active_q;
   logic play_valid_q;
-  logic [ChanW-1:0] last_channel_q;
-  ring_cfg_t packet_cfg;
-  logic [IndexW-1:0] commit_q;
-  logic [SlotW-1:0] slot_q;
-  logic [BufAddrW-1:0] slot_addr_q;
-  logic [PresW-1:0] time_diff_q;
-  logic [IndexW-1:0] index_diff_q;
-  logic [IndexW-1:0] tail_diff_q;
-  logic [IndexW-1:0] horizon_diff_q;
-  logic [IndexW-1:0] ramp_diff_q;
-  logic ramp_passed_q;
-  logic gap_merge;
-  logic signed [SumW-1:0] time_sum_q;
+  bmcr_ingress_pub_t current;
+  bmcr_play_pub_t current_play;
+  logic [ChanW-1:0] last_channel;
+  logic [TsIndexW-1:0] ts_index_q;
+  logic [DueW-1:0] due_q;
   logic late_by_time_q;
   logic [1:0] settle_q;
   logic far_q;
@@ -142,14 +124,14 @@ module bmcr_ingress
   logic index_equal_q;
   logic horizon_behind_q;
   logic first_overrun_q;
-  logic [PresW-1:0] due_low_q;
-  logic due_carry_q;
-  logic [DueHighW-1:0] due_high_q;
+  logic ramp_passed_q;
   logic accepted_q;
   logic check_beats_q;
   outcome_e outcome;
   logic deciding;
   logic anchor;
+  logic gap_merge;
+  logic [IndexW-1:0] index_diff;
 
   // write stage
   logic wr_valid_q;
@@ -165,14 +147,12 @@ module bmcr_ingress
   logic frame_zero_q;
   logic cut_q;
   logic first_committed_q;
-  logic [SlotW-1:0] span_q;
   logic [SlotW-1:0] lead_q;
   logic frame_open;
   logic lead_full;
-  logic [IndexW-1:0] limit_q;
-  logic limit_check_q;
-  logic [IndexW-1:0] room_q;
   logic room_check_q;
+  logic room_one_q;
+  logic room_two_q;
   logic advanced_q;
   logic grant;
   logic slot_free;
@@ -209,7 +189,7 @@ module bmcr_ingress
   assign beat_in.last = axis_req_i.tlast;
   assign header_in.stream = axis_req_i.tuser.stream;
   assign header_in.first_index = axis_req_i.tuser.first_index;
-  assign header_in.pres_time = axis_req_i.tuser.pres_time;
+  assign header_in.time_diff = axis_req_i.tuser.pres_time;
   assign header_in.arrival_ns = now_ns_i[DueW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -240,35 +220,41 @@ module bmcr_ingress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       header_valid_q <= 1'b0;
-    end else if (header_push) begin
-      header_valid_q <= 1'b1;
-    end else if (header_pop) begin
-      header_valid_q <= 1'b0;
+      header_fresh_q <= 1'b0;
+    end else begin
+      header_fresh_q <= header_push;
+      if (header_push) begin
+        header_valid_q <= 1'b1;
+      end else if (header_pop) begin
+        header_valid_q <= 1'b0;
+      end
     end
   end
 
+  // the presentation time becomes its difference to the arrival in the cycle after
+  // the push, to keep the subtractor off the input ports
   always_ff @(posedge clk_i) begin
     if (header_push) begin
       header_q <= header_in;
+    end else if (header_fresh_q) begin
+      header_q.time_diff <= header_q.time_diff - header_q.arrival_ns[PresW-1:0];
     end
   end
 
-  // restarts wait for the packet boundary
+  // restarts wait for the packet boundary. the active configuration changes with
+  // the restart pulse, so a restart that meets the take of a packet applies at
+  // once and the packet starts the stream under the new configuration
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream_view
     assign locked[s] = (state_q != PktIdle) && (stream_q == StreamW'(s));
-    assign restart_apply[s] = restart_pending_q[s] && !locked[s];
+    assign restart_apply[s] = (restart_pending_q[s] || restart_i[s]) && !locked[s];
     assign ts_flush[s] = step_i || restart_apply[s] || (anchor && (stream_q == StreamW'(s)));
     // after a start or resynchronization the published tail still belongs to the old
     // anchor, so it is ignored until the scheduler has dropped play valid once
     assign play_valid[s] = play_i[s].valid && !play_mask_q[s];
   end
 
-  // the configuration of the packet's stream holds still until the packet ends,
-  // so it is read in place
-  assign packet_cfg = cfg_q[stream_q];
-
   // packet sequence
-  assign header_take = (state_q == PktIdle) && header_valid_q;
+  assign header_take = (state_q == PktIdle) && header_valid_q && !header_fresh_q;
   assign deciding = (state_q == PktDecide);
   assign header_pop = deciding;
   assign anchor = deciding && ((outcome == OutStart) || (outcome == OutResync));
@@ -279,13 +265,11 @@ module bmcr_ingress
     end else begin
       unique case (state_q)
         PktIdle: begin
-          if (header_valid_q) begin
+          if (header_take) begin
             state_q <= PktLoad;
           end
         end
-        PktLoad: state_q <= PktDiffer;
-        PktDiffer: state_q <= PktCompare;
-        PktCompare: state_q <= PktDecide;
+        PktLoad: state_q <= PktDecide;
         PktDecide: begin
           unique case (outcome)
             OutStart, OutResync, OutGap, OutAccept: state_q <= PktSettle;
@@ -322,91 +306,67 @@ module bmcr_ingress
     end
   end
 
-  // header and configuration of the packet
+  // take: stream, ring and time sum of the packet, from the active configuration
+  bmcr_stream_ctl_t take_ctl;
+  logic signed [WideW-1:0] time_offset;
+
+  assign take_ctl = stream_ctl_i[header_q.stream];
+
+  // the offset to local time lies in (-2^31, 2^31], so an exact tie extends to the later value
+  assign time_offset = {
+    header_q.time_diff[PresW-1] && (header_q.time_diff[PresW-2:0] != '0), header_q.time_diff
+  };
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stream_q <= '0;
-      first_index_q <= '0;
+      enable_q <= 1'b0;
     end else if (header_take) begin
       stream_q <= header_q.stream;
-      first_index_q <= header_q.first_index;
+      enable_q <= global_ctl_i.enable && take_ctl.enable && (take_ctl.channels != '0) &&
+          (take_ctl.depth != '0);
     end
   end
 
-  // first beat checks, first stage
+  always_ff @(posedge clk_i) begin
+    if (header_take) begin
+      ring_q.channels <= take_ctl.channels;
+      ring_q.base <= take_ctl.base;
+      ring_q.depth <= take_ctl.depth;
+      due_q <= DueW'(SumW'(time_offset) + signed'(SumW'(take_ctl.latency_ns)));
+    end else if (state_q == PktLoad) begin
+      due_q <= header_q.arrival_ns + due_q;
+    end
+  end
+
+  // load: the stream's indices against the packet's first index and the playout
+  logic signed [WideW-1:0] depth_wide;
+  logic signed [WideW-1:0] index_wide;
+  logic [IndexW-1:0] tail_minuend;
+  logic [IndexW-1:0] tail_diff;
+  logic signed [WideW-1:0] tail_wide;
+  logic [IndexW-1:0] horizon_diff;
+  logic [IndexW-1:0] ramp_diff;
+
+  assign current = stream_state_q[stream_q];
+  assign current_play = play_i[stream_q];
+  assign depth_wide = signed'(WideW'(ring_q.depth));
+  assign index_diff = header_q.first_index - current.commit_index;
+  assign index_wide = WideW'(signed'(index_diff));
+  assign horizon_diff = header_q.first_index - current_play.horizon;
+  assign ramp_diff = current_play.tail - current.gap_end;
+
+  // one subtractor from the tail serves the first-frame overrun test at the load
+  // and the room of each frame while the packet is written
+  assign tail_minuend = (state_q == PktLoad) ? header_q.first_index : wr_index_q;
+  assign tail_diff = tail_minuend - current_play.tail;
+  assign tail_wide = WideW'(signed'(tail_diff));
+
+  // the flags run free and are read in the decision, the cycle after the load
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q <= 1'b0;
       stream_active_q <= 1'b0;
       play_valid_q <= 1'b0;
-    end else if (state_q == PktLoad) begin
-      enable_q <= global_ctl_i.enable && cfg_q[stream_q].enable &&
-          (cfg_q[stream_q].channels != '0) && (cfg_q[stream_q].depth != '0);
-      stream_active_q <= active_q[stream_q];
-      play_valid_q <= play_valid[stream_q];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == PktLoad) begin
-      last_channel_q <= packet_cfg.channels - 1'b1;
-      commit_q <= commit_index_q[stream_q];
-      slot_q <= commit_slot_q[stream_q];
-      span_q <= SlotW'(commit_index_q[stream_q] - first_valid_q[stream_q]);
-      slot_addr_q <= packet_cfg.base + commit_slot_q[stream_q];
-      tail_diff_q <= first_index_q - play_i[stream_q].tail;
-      horizon_diff_q <= first_index_q - play_i[stream_q].horizon;
-      ramp_diff_q <= play_i[stream_q].tail - gap_end_q[stream_q];
-    end
-  end
-
-  // the header holds still from the load to the decision, so the differences of
-  // held values run free. with a state enable the synthesis shares their
-  // subtractors with the other stages and puts the state decode in front of the
-  // carry chain
-  always_ff @(posedge clk_i) begin
-    time_diff_q <= header_q.pres_time - header_q.arrival_ns[PresW-1:0];
-  end
-
-  // second stage: differences, where the offset to local time lies in (-2^31, 2^31]
-  // so that an exact tie extends to the later value
-  logic signed [WideW-1:0] time_offset;
-
-  assign time_offset = {time_diff_q[PresW-1] && (time_diff_q[PresW-2:0] != '0), time_diff_q};
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == PktDiffer) begin
-      time_sum_q <= SumW'(time_offset) + signed'(SumW'(packet_cfg.latency_ns));
-    end
-  end
-
-  // the first index and the commit index hold still from the load to the decision
-  always_ff @(posedge clk_i) begin
-    index_diff_q <= first_index_q - commit_q;
-  end
-
-  // third stage: comparisons and the low half of the due time
-  logic signed [WideW-1:0] index_wide;
-  logic signed [WideW-1:0] tail_wide;
-  logic signed [WideW-1:0] depth_wide;
-
-  assign index_wide = WideW'(signed'(index_diff_q));
-  assign tail_wide  = WideW'(signed'(tail_diff_q));
-  assign depth_wide = signed'(WideW'(packet_cfg.depth));
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == PktCompare) begin
-      {due_carry_q, due_low_q} <= {1'b0, header_q.arrival_ns[PresW-1:0]} +
-          {1'b0, time_sum_q[PresW-1:0]};
-    end
-    if (deciding) begin
-      due_high_q <= header_q.arrival_ns[DueW-1:PresW] +
-          DueHighW'(signed'(time_sum_q[SumW-1:PresW])) + DueHighW'(due_carry_q);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
       far_q <= 1'b0;
       index_behind_q <= 1'b0;
       index_equal_q <= 1'b0;
@@ -414,21 +374,22 @@ module bmcr_ingress
       first_overrun_q <= 1'b0;
       late_by_time_q <= 1'b0;
       ramp_passed_q <= 1'b0;
-    end else if (state_q == PktCompare) begin
-      late_by_time_q <= time_sum_q[SumW-1] || (time_sum_q == '0);
+    end else begin
+      stream_active_q <= current.active;
+      play_valid_q <= play_valid[stream_q];
+      late_by_time_q <= due_q[SumW-1] || (due_q[SumW-1:0] == '0);
       far_q <= ((index_wide + depth_wide) < 0) || ((index_wide - depth_wide) >= 0);
-      index_behind_q <= index_diff_q[IndexW-1];
-      index_equal_q <= (index_diff_q == '0);
-      horizon_behind_q <= horizon_diff_q[IndexW-1] || (horizon_diff_q == '0);
-      first_overrun_q <= play_valid_q && ((tail_wide - depth_wide) >= 0);
+      index_behind_q <= index_diff[IndexW-1];
+      index_equal_q <= (index_diff == '0);
+      horizon_behind_q <= horizon_diff[IndexW-1] || (horizon_diff == '0);
+      first_overrun_q <= play_valid[stream_q] && ((tail_wide - depth_wide) >= 0);
       // the read position is the tail plus 31, so it has passed the end of the
       // recorded gap's ramp once tail - gap_end >= 24 - 31
-      ramp_passed_q <= play_valid_q &&
-          (signed'(ramp_diff_q) >= -signed'(IndexW'(HistoryTaps - MuteShift)));
+      ramp_passed_q <= play_valid[stream_q] && (signed'(ramp_diff) >= -signed'(IndexW'(ReadLead)));
     end
   end
 
-  // fourth stage: outcome
+  // decision
   always_comb begin
     if (!enable_q) begin
       outcome = OutDisabled;
@@ -465,35 +426,39 @@ module bmcr_ingress
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (deciding) begin
+      ts_index_q <= header_q.first_index[TsIndexW-1:0];
+    end
+  end
+
   // the room is tested only while the tail it came from is valid, so that the newest
   // frames overwrite the oldest while the playout aligns
-  assign room_ok = !room_check_q ||
-      (!room_q[IndexW-1] && (room_q != '0) && !(advanced_q && (room_q == IndexW'(1))));
+  assign room_ok = !room_check_q || (advanced_q ? room_two_q : room_one_q);
 
-  // overrun room of the frame at wr_index, one cycle behind the index and two behind
-  // the tail, so a packet waits one cycle after its decision for the new index and
-  // three after a start or resynchronization for the new tail
+  // overrun room of the frame at wr_index, one cycle behind the index and the tail,
+  // so a packet waits one cycle after its decision for the new index and three
+  // after a start or resynchronization for the new tail
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      limit_q <= '0;
-      limit_check_q <= 1'b0;
-      room_q <= '0;
       room_check_q <= 1'b0;
-      advanced_q <= 1'b0;
+      room_one_q   <= 1'b0;
+      room_two_q   <= 1'b0;
+      advanced_q   <= 1'b0;
     end else begin
-      limit_q <= play_i[stream_q].tail + IndexW'(packet_cfg.depth);
-      limit_check_q <= play_valid[stream_q];
-      room_q <= limit_q - wr_index_q;
-      room_check_q <= limit_check_q;
-      advanced_q <= frame_advance;
+      room_check_q <= play_valid[stream_q];
+      room_one_q   <= (tail_wide - depth_wide) < 0;
+      room_two_q   <= (tail_wide - depth_wide) < -1;
+      advanced_q   <= frame_advance;
     end
   end
 
   // feeding the write register
+  assign last_channel = ring_q.channels - 1'b1;
   assign grant = wr_valid_q && jb_wr_ready_i;
   assign slot_free = !wr_valid_q || grant;
   assign frame_start = (channel_q == '0);
-  assign frame_last = (channel_q == last_channel_q);
+  assign frame_last = (channel_q == last_channel);
   assign fill_load = (state_q == PktFill) && slot_free;
   assign data_beat = (state_q == PktData) && beat_valid;
   assign data_cut = data_beat && (cut_q || (frame_start && !room_ok));
@@ -504,10 +469,10 @@ module bmcr_ingress
   assign write_load = fill_load || data_load;
   assign frame_advance = write_load && frame_last;
   assign frame_open = write_load && frame_start;
-  assign lead_full = (lead_q == packet_cfg.depth);
+  assign lead_full = (lead_q == ring_q.depth);
   assign commit_step = grant && wr_frame_end_q;
   assign wr_slot_next = wr_slot_q + 1'b1;
-  assign wr_slot_wrap = (wr_slot_next == packet_cfg.depth);
+  assign wr_slot_wrap = (wr_slot_next == ring_q.depth);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -527,6 +492,12 @@ module bmcr_ingress
     end
   end
 
+  logic [SlotW-1:0] start_slot;
+  logic [BufAddrW-1:0] start_addr;
+
+  assign start_slot = anchor ? '0 : current.commit_slot;
+  assign start_addr = ring_q.base + BufAddrW'(start_slot);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_index_q <= '0;
@@ -540,13 +511,13 @@ module bmcr_ingress
       cut_q <= 1'b0;
       first_committed_q <= 1'b0;
     end else if (deciding) begin
-      wr_index_q <= anchor ? first_index_q : commit_q;
-      wr_slot_q <= anchor ? '0 : slot_q;
-      frame_addr_q <= anchor ? packet_cfg.base : slot_addr_q;
-      chan_addr_q <= anchor ? packet_cfg.base : slot_addr_q;
+      wr_index_q <= anchor ? header_q.first_index : current.commit_index;
+      wr_slot_q <= start_slot;
+      frame_addr_q <= start_addr;
+      chan_addr_q <= start_addr;
       channel_q <= '0;
-      fill_left_q <= (outcome == OutGap) ? index_diff_q[SlotW-1:0] : '0;
-      lead_q <= anchor ? '0 : span_q;
+      fill_left_q <= (outcome == OutGap) ? index_diff[SlotW-1:0] : '0;
+      lead_q <= anchor ? '0 : SlotW'(current.commit_index - current.first_valid);
       frame_zero_q <= 1'b1;
       cut_q <= 1'b0;
       first_committed_q <= 1'b0;
@@ -555,10 +526,10 @@ module bmcr_ingress
         if (frame_last) begin
           wr_index_q <= wr_index_q + 1'b1;
           wr_slot_q <= wr_slot_wrap ? '0 : wr_slot_next;
-          frame_addr_q <= wr_slot_wrap ? packet_cfg.base : frame_addr_q + 1'b1;
-          chan_addr_q <= wr_slot_wrap ? packet_cfg.base : frame_addr_q + 1'b1;
+          frame_addr_q <= wr_slot_wrap ? ring_q.base : frame_addr_q + 1'b1;
+          chan_addr_q <= wr_slot_wrap ? ring_q.base : frame_addr_q + 1'b1;
         end else begin
-          chan_addr_q <= chan_addr_q + BufAddrW'(packet_cfg.depth);
+          chan_addr_q <= chan_addr_q + BufAddrW'(ring_q.depth);
         end
       end
       if (fill_load || beat_pop) begin
@@ -605,93 +576,107 @@ module bmcr_ingress
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_q <= '0;
+      evt_stream_q <= '0;
+      resync_q <= 1'b0;
+    end else begin
+      evt_q <= packet_evt;
+      evt_stream_q <= stream_q;
+      resync_q <= anchor;
+    end
+  end
+
+  // per-stream state, written from the packet datapath only
   // a gap met before the playout is through the recorded gap's ramp extends the record
-  assign gap_merge = gap_valid_q[stream_q] && !ramp_passed_q;
+  logic [IndexW-1:0] index_wdata;
+  logic [IndexW-1:0] first_valid_wdata;
+  logic [SlotW-1:0] slot_wdata;
+  logic gap_record;
+  logic gap_retire;
 
-  // per-stream indices
+  assign gap_merge = current.gap_valid && !ramp_passed_q;
+  assign gap_record = deciding && (outcome == OutGap);
+  assign gap_retire = deciding && ramp_passed_q && !anchor && (outcome != OutGap);
+  assign index_wdata = deciding ? header_q.first_index : wr_index_q;
+  // a frame that reuses the slot of the first valid index moves it to wr_index - D + 1
+  assign first_valid_wdata = deciding ? header_q.first_index :
+      wr_index_q - IndexW'(ring_q.depth) + 1'b1;
+  assign slot_wdata = deciding ? '0 : wr_slot_q;
+
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream
-    logic current;
-    logic [SlotW-1:0] commit_slot_next;
+    logic here;
 
-    assign current = (stream_q == StreamW'(s));
-    assign commit_slot_next = commit_slot_q[s] + 1'b1;
+    assign here = (stream_q == StreamW'(s));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        cfg_q[s] <= '0;
-        active_q[s] <= 1'b0;
         restart_pending_q[s] <= 1'b0;
         play_mask_q[s] <= 1'b0;
-        gap_valid_q[s] <= 1'b0;
-        commit_index_q[s] <= '0;
-        commit_slot_q[s] <= '0;
-        first_valid_q[s] <= '0;
-        gap_start_q[s] <= '0;
-        gap_end_q[s] <= '0;
-        resync_q[s] <= 1'b0;
-        evt_q[s] <= '0;
+        stream_state_q[s].active <= 1'b0;
+        stream_state_q[s].gap_valid <= 1'b0;
       end else begin
-        restart_pending_q[s] <= (restart_pending_q[s] && !restart_apply[s]) || restart_i[s];
-        resync_q[s] <= anchor && current;
-        evt_q[s] <= current ? packet_evt : '0;
+        restart_pending_q[s] <= (restart_pending_q[s] || restart_i[s]) && locked[s];
 
-        if (!play_i[s].valid) begin
+        if (anchor && here) begin
+          play_mask_q[s] <= 1'b1;
+        end else if (!play_i[s].valid) begin
           play_mask_q[s] <= 1'b0;
         end
 
         if (restart_apply[s]) begin
-          cfg_q[s].enable <= stream_ctl_i[s].enable;
-          cfg_q[s].channels <= stream_ctl_i[s].channels;
-          cfg_q[s].base <= stream_ctl_i[s].base;
-          cfg_q[s].depth <= stream_ctl_i[s].depth;
-          cfg_q[s].latency_ns <= stream_ctl_i[s].latency_ns;
-          active_q[s] <= 1'b0;
-          gap_valid_q[s] <= 1'b0;
-        end else if (anchor && current) begin
-          active_q[s] <= 1'b1;
-          play_mask_q[s] <= 1'b1;
-          gap_valid_q[s] <= 1'b0;
-          commit_index_q[s] <= first_index_q;
-          commit_slot_q[s] <= '0;
-          first_valid_q[s] <= first_index_q;
-        end else if (deciding && current && (outcome == OutGap)) begin
-          gap_valid_q[s] <= 1'b1;
-          if (!gap_merge) begin
-            gap_start_q[s] <= commit_q;
+          stream_state_q[s].active <= 1'b0;
+          stream_state_q[s].gap_valid <= 1'b0;
+        end else if (here) begin
+          if (anchor) begin
+            stream_state_q[s].active <= 1'b1;
+            stream_state_q[s].gap_valid <= 1'b0;
+          end else if (gap_record) begin
+            stream_state_q[s].gap_valid <= 1'b1;
+          end else if (gap_retire) begin
+            stream_state_q[s].gap_valid <= 1'b0;
           end
-          gap_end_q[s] <= first_index_q;
-        end else if (deciding && current && ramp_passed_q) begin
-          gap_valid_q[s] <= 1'b0;
-        end else if (commit_step && current) begin
-          commit_index_q[s] <= commit_index_q[s] + 1'b1;
-          commit_slot_q[s]  <= (commit_slot_next == packet_cfg.depth) ? '0 : commit_slot_next;
-        end
-
-        // the first valid index moves when a frame that reuses its slot is opened, not at
-        // the commit, because an incomplete frame is written but never committed
-        if (frame_open && current && lead_full) begin
-          first_valid_q[s] <= first_valid_q[s] + 1'b1;
         end
       end
     end
 
-    assign pub_o[s].active = active_q[s];
-    assign pub_o[s].commit_index = commit_index_q[s];
-    assign pub_o[s].commit_slot = commit_slot_q[s];
-    assign pub_o[s].first_valid = first_valid_q[s];
-    assign pub_o[s].gap_valid = gap_valid_q[s];
-    assign pub_o[s].gap_start = gap_start_q[s];
-    assign pub_o[s].gap_end = gap_end_q[s];
-    assign evt_o[s] = evt_q[s];
-  end
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stream_state_q[s].commit_index <= '0;
+        stream_state_q[s].commit_slot <= '0;
+        stream_state_q[s].first_valid <= '0;
+        stream_state_q[s].gap_start <= '0;
+        stream_state_q[s].gap_end <= '0;
+      end else if (here) begin
+        if (anchor || commit_step) begin
+          stream_state_q[s].commit_index <= index_wdata;
+          stream_state_q[s].commit_slot  <= slot_wdata;
+        end
+        // the first valid index moves when a frame that reuses its slot is opened, not at
+        // the commit, because an incomplete frame is written but never committed
+        if (anchor || (frame_open && lead_full)) begin
+          stream_state_q[s].first_valid <= first_valid_wdata;
+        end
+        if (gap_record && !gap_merge) begin
+          stream_state_q[s].gap_start <= current.commit_index;
+        end
+        if (gap_record) begin
+          stream_state_q[s].gap_end <= header_q.first_index;
+        end
+      end
+    end
 
-  assign resync_o = resync_q;
+    assign pub_o[s] = stream_state_q[s];
+    assign evt_o[s] = (evt_stream_q == StreamW'(s)) ? evt_q : '0;
+    assign resync_o[s] = resync_q && (evt_stream_q == StreamW'(s));
+  end
 
   // timestamp of a packet whose first frame was committed, held in the
   // packet registers until the store takes it
   assign ts_push = (state_q == PktClose) && !wr_valid_q && accepted_q && first_committed_q;
-  assign ts_entry.index = first_index_q[TsIndexW-1:0];
-  assign ts_entry.due_ns = {due_high_q, due_low_q};
+  assign ts_entry.index = ts_index_q;
+  assign ts_entry.due_ns = due_q;
 
   bmcr_ts_store #(
       .Cfg(Cfg)
@@ -715,7 +700,9 @@ module bmcr_ingress
         stream_ctl_i[s].packet_frames};
   end
   assign unused_inputs = ^{axis_req_i.tdata[LaneW-1:SampleW], now_ns_i[NsW-1:DueW],
-      global_ctl_i.ref_select, global_ctl_i.codec_latency_ns, unused_stream_ctl};
+      global_ctl_i.ref_select, global_ctl_i.codec_latency_ns, unused_stream_ctl,
+      current.gap_start, current_play.valid, take_ctl.rate, take_ctl.fill_target,
+      take_ctl.packet_frames};
 
 `ifndef SYNTHESIS
   // partition end by repeated addition
@@ -730,9 +717,7 @@ module bmcr_ingress
   endfunction
 
   int unsigned stream_end;
-  assign stream_end = partition_end(
-      cfg_q[stream_q].base, cfg_q[stream_q].depth, cfg_q[stream_q].channels
-  );
+  assign stream_end = partition_end(ring_q.base, ring_q.depth, ring_q.channels);
 
   a_tready_from_fifo :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -741,7 +726,7 @@ module bmcr_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni) header_push |-> !header_valid_q);
   a_header_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      header_valid_q && !header_pop |=> header_valid_q && $stable(
+      header_valid_q && !header_pop && !header_fresh_q |=> header_valid_q && $stable(
       header_q
   ));
   a_axis_stable :
@@ -756,45 +741,51 @@ module bmcr_ingress
   ));
   a_write_in_partition :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      jb_wr_valid_o |-> (int'(jb_wr_o.addr) >= int'(cfg_q[stream_q].base)) &&
+      jb_wr_valid_o |-> (int'(jb_wr_o.addr) >= int'(ring_q.base)) &&
       (int'(jb_wr_o.addr) < int'(stream_end)));
   a_write_in_buffer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       jb_wr_valid_o |-> int'(jb_wr_o.addr) < int'(Cfg.buf_words));
-  a_packet_cfg_stable :
+  a_ring_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       locked[stream_q] |=> !locked[stream_q] || $stable(
-      packet_cfg
+      ring_q
   ));
   a_write_owner_locked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) jb_wr_valid_o |-> locked[stream_q]);
+  // the active configuration changes only with a restart pulse
+  a_ring_is_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      locked[stream_q] && !restart_pending_q[stream_q] && !restart_i[stream_q] |->
+      ring_q == {stream_ctl_i[stream_q].channels, stream_ctl_i[stream_q].base,
+      stream_ctl_i[stream_q].depth});
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_check
     logic [IndexW-1:0] span;
     logic [IndexW-1:0] last_commit_q;
     logic last_anchor_q;
-    assign span = commit_index_q[s] - first_valid_q[s];
+    assign span = stream_state_q[s].commit_index - stream_state_q[s].first_valid;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         last_commit_q <= '0;
         last_anchor_q <= 1'b0;
       end else begin
-        last_commit_q <= commit_index_q[s];
+        last_commit_q <= stream_state_q[s].commit_index;
         last_anchor_q <= anchor && (stream_q == StreamW'(s));
       end
     end
 
     a_commit_monotonic :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (commit_index_q[s] != last_commit_q) |->
-        (commit_index_q[s] == last_commit_q + 1'b1) || last_anchor_q);
+        (stream_state_q[s].commit_index != last_commit_q) |->
+        (stream_state_q[s].commit_index == last_commit_q + 1'b1) || last_anchor_q);
     a_first_valid_window :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        active_q[s] |-> span <= IndexW'(cfg_q[s].depth));
+        locked[s] && stream_state_q[s].active |-> span <= IndexW'(ring_q.depth));
     a_commit_slot_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        active_q[s] |-> commit_slot_q[s] < cfg_q[s].depth);
+        locked[s] && stream_state_q[s].active |-> stream_state_q[s].commit_slot < ring_q.depth);
   end
 
   logic writing;
@@ -802,7 +793,7 @@ module bmcr_ingress
 
   a_lead_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      writing |-> (wr_index_q - first_valid_q[stream_q]) == IndexW'(lead_q));
+      writing |-> (wr_index_q - stream_state_q[stream_q].first_valid) == IndexW'(lead_q));
 
   // each kind of event once per packet
   bmcr_ingress_evt_t seen_q;

@@ -40,7 +40,6 @@ module bmcr_ts_store
   logic [StreamW-1:0] read_stream_q;
 
   logic push_accept;
-  logic push_bypass;
   logic push_ram;
   logic push_write;
   logic [NumStreams-1:0] pop;
@@ -64,11 +63,11 @@ module bmcr_ts_store
         (!inflight_q[s] || returning[s]) && (!head_valid_o[s] || pop[s]);
   end
 
-  // push, straight into the head of an empty queue
+  // every push goes through the ram, and an empty queue takes it as its head with
+  // the refill that follows
   assign push_accept = push_i && !flush_i[push_stream_i] &&
       (count_q[push_stream_i] != PtrW'(QueueDepth));
-  assign push_bypass = push_accept && (count_q[push_stream_i] == '0);
-  assign push_ram = push_accept && !push_bypass;
+  assign push_ram = push_accept;
 
   // one ram access a cycle, refills first because they are due within a few
   // cycles, while a push waits at the ingress
@@ -120,11 +119,9 @@ module bmcr_ts_store
 
   // per-stream queue state
   for (genvar s = 0; s < NumStreams; s++) begin : g_queue
-    logic bypass_here;
     logic write_here;
 
-    assign bypass_here = push_bypass && (push_stream_i == StreamW'(s));
-    assign write_here  = push_write && (push_stream_i == StreamW'(s));
+    assign write_here = push_write && (push_stream_i == StreamW'(s));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -140,23 +137,21 @@ module bmcr_ts_store
         head_valid_q[s] <= 1'b0;
         inflight_q[s] <= 1'b0;
       end else begin
-        if (bypass_here || write_here) begin
+        if (write_here) begin
           write_ptr_q[s] <= write_ptr_q[s] + 1'b1;
         end
-        if (bypass_here || fetch_grant[s]) begin
+        if (fetch_grant[s]) begin
           fetch_ptr_q[s] <= fetch_ptr_q[s] + 1'b1;
         end
-        count_q[s] <= count_q[s] + PtrW'(bypass_here || write_here) - PtrW'(pop[s]);
-        head_valid_q[s] <= (head_valid_o[s] && !pop[s]) || bypass_here;
+        count_q[s] <= count_q[s] + PtrW'(write_here) - PtrW'(pop[s]);
+        head_valid_q[s] <= head_valid_o[s] && !pop[s];
         inflight_q[s] <= (inflight_q[s] && !returning[s]) || fetch_grant[s];
       end
     end
 
     // the head copy is data only
     always_ff @(posedge clk_i) begin
-      if (bypass_here) begin
-        head_q[s] <= push_entry_i;
-      end else if (returning[s]) begin
+      if (returning[s]) begin
         head_q[s] <= bmcr_ts_entry_t'(ram_rdata);
       end
     end
