@@ -202,7 +202,7 @@ Ports
 Behaviour
 ~~~~~~~~~
 
-Beats enter a holding FIFO of eight entries and the first beat's sideband a header register, so ``tready`` stays high while the RAM port is busy. The first beat is classified by the rules of the interface. The horizon and tail come from ``play_i``. While ``play_i[s].valid`` is low, no packet is late by index and the overrun test is not made, so the newest audio overwrites the oldest while the playout aligns. The first valid index still follows the commit index.
+Beats enter a holding FIFO of eight entries and the first beat's sideband a header register, so ``tready`` stays high while the RAM port is busy. The header keeps the presentation time as its difference to the arrival time. When the header is taken, the ingress copies the base, ring depth and channel count of the packet's stream from ``stream_ctl_i`` and reads its ``LATENCY`` there, and the packet is written under that copy. The first beat is classified by the rules of the interface. The horizon and tail come from ``play_i``. While ``play_i[s].valid`` is low, no packet is late by index and the overrun test is not made, so the newest audio overwrites the oldest while the playout aligns. The first valid index still follows the commit index.
 
 Sample b of a packet has channel ``b mod C``. The write address starts at ``base + slot`` for each frame and moves by D per channel. After the write grant of a frame's last beat the commit index moves by one and the commit slot moves by one with wrap at D. ``pub_o`` shows the new values on the next cycle.
 
@@ -222,9 +222,9 @@ The special cases have these outcomes:
 
 The overrun test of frame n is ``n - tail >= D``. A packet cut by overrun commits the frames before the cut. A packet whose beat count is not a multiple of C reports ``MALFORMED`` and discards its incomplete last frame. Only one event of each kind is reported per packet.
 
-The timestamp of an accepted packet is held until ``tlast``. If its first frame was committed, the entry ``{first_index[15:0], due[47:0]}`` is pushed into the stream's queue, or dropped if the queue holds 32 entries. The store is one ``bmcr_sp_ram`` of 128 x 64 bits with 32 entries per stream. The ingress keeps a copy of each queue's head in flops so that ``ts_head_o`` is always valid, and refills it from the RAM after a pop. ``ts_pop_i`` removes the head, and it is never raised for an empty queue. The next head is shown within four cycles of a pop. A step, a restart and a resynchronization empty the queues they concern.
+The timestamp of an accepted packet is held until ``tlast``. If its first frame was committed, the entry ``{first_index[15:0], due[47:0]}`` is pushed into the stream's queue, or dropped if the queue holds 32 entries. The store is one ``bmcr_sp_ram`` of 128 x 64 bits with 32 entries per stream. The ingress keeps a copy of each queue's head in flops so that ``ts_head_o`` is always valid, and refills it from the RAM after a pop. Every push is written to the RAM, and an empty queue takes the entry as its head through the refill that follows. ``ts_pop_i`` removes the head, and it is never raised for an empty queue. The next head is shown within four cycles of a pop. A step, a restart and a resynchronization empty the queues they concern.
 
-A restart takes effect when no packet of the stream is in progress. The stream then has no data and ``pub_o[s].active`` is low.
+A restart takes effect when no packet of the stream is in progress. The stream then has no data and ``pub_o[s].active`` is low. ``restart_i[s]`` pulses in the first cycle in which ``stream_ctl_i[s]`` shows the new configuration, and the active configuration changes at no other time. A restart that arrives in the cycle in which a packet of the stream is taken applies first, so that packet starts the stream under the new configuration.
 
 Time base
 ---------

@@ -143,11 +143,12 @@ module bmcr_ingress
   logic [BufAddrW-1:0] frame_addr_q;
   logic [BufAddrW-1:0] chan_addr_q;
   logic [ChanW-1:0] channel_q;
-  logic [SlotW-1:0] fill_left_q;
+  logic fill_pending;
+  logic fill_final;
   logic frame_zero_q;
   logic cut_q;
   logic first_committed_q;
-  logic [SlotW-1:0] lead_q;
+  logic [SlotW-1:0] lead;
   logic frame_open;
   logic lead_full;
   logic room_check_q;
@@ -278,11 +279,11 @@ module bmcr_ingress
         end
         PktSettle: begin
           if (settle_q == '0) begin
-            state_q <= (fill_left_q != '0) ? PktFill : PktData;
+            state_q <= fill_pending ? PktFill : PktData;
           end
         end
         PktFill: begin
-          if (fill_load && frame_last && (fill_left_q == SlotW'(1))) begin
+          if (fill_load && frame_last && fill_final) begin
             state_q <= PktData;
           end
         end
@@ -342,25 +343,40 @@ module bmcr_ingress
   // load: the stream's indices against the packet's first index and the playout
   logic signed [WideW-1:0] depth_wide;
   logic signed [WideW-1:0] index_wide;
-  logic [IndexW-1:0] tail_minuend;
   logic [IndexW-1:0] tail_diff;
   logic signed [WideW-1:0] tail_wide;
+  logic [IndexW-1:0] room_diff;
+  logic signed [WideW-1:0] room_wide;
   logic [IndexW-1:0] horizon_diff;
   logic [IndexW-1:0] ramp_diff;
 
   assign current = stream_state_q[stream_q];
   assign current_play = play_i[stream_q];
+
+  // the commit index, gap end and tail of the packet's stream, one cycle old, to
+  // keep the stream select out of the index comparisons
+  logic [StreamW-1:0] view_stream;
+  logic [ IndexW-1:0] commit_view_q;
+  logic [ IndexW-1:0] tail_view_q;
+  logic [ IndexW-1:0] gap_end_view_q;
+
+  assign view_stream = header_take ? header_q.stream : stream_q;
+
+  always_ff @(posedge clk_i) begin
+    commit_view_q <= stream_state_q[view_stream].commit_index;
+    tail_view_q <= play_i[view_stream].tail;
+    gap_end_view_q <= stream_state_q[view_stream].gap_end;
+  end
   assign depth_wide = signed'(WideW'(ring_q.depth));
-  assign index_diff = header_q.first_index - current.commit_index;
+  assign index_diff = header_q.first_index - commit_view_q;
   assign index_wide = WideW'(signed'(index_diff));
   assign horizon_diff = header_q.first_index - current_play.horizon;
-  assign ramp_diff = current_play.tail - current.gap_end;
+  assign ramp_diff = tail_view_q - gap_end_view_q;
 
-  // one subtractor from the tail serves the first-frame overrun test at the load
-  // and the room of each frame while the packet is written
-  assign tail_minuend = (state_q == PktLoad) ? header_q.first_index : wr_index_q;
-  assign tail_diff = tail_minuend - current_play.tail;
+  assign tail_diff = header_q.first_index - tail_view_q;
   assign tail_wide = WideW'(signed'(tail_diff));
+  assign room_diff = wr_index_q - tail_view_q;
+  assign room_wide = WideW'(signed'(room_diff));
 
   // the flags run free and are read in the decision, the cycle after the load
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -447,8 +463,8 @@ module bmcr_ingress
       advanced_q   <= 1'b0;
     end else begin
       room_check_q <= play_valid[stream_q];
-      room_one_q   <= (tail_wide - depth_wide) < 0;
-      room_two_q   <= (tail_wide - depth_wide) < -1;
+      room_one_q   <= (room_wide - depth_wide) < 0;
+      room_two_q   <= (room_wide - depth_wide) < -1;
       advanced_q   <= frame_advance;
     end
   end
@@ -469,7 +485,13 @@ module bmcr_ingress
   assign write_load = fill_load || data_load;
   assign frame_advance = write_load && frame_last;
   assign frame_open = write_load && frame_start;
-  assign lead_full = (lead_q == ring_q.depth);
+  // frames from the first valid index to the one being written; a full ring makes
+  // the frame opened next reuse the slot of the first valid index
+  assign lead = SlotW'(wr_index_q - current.first_valid);
+  assign lead_full = (lead == ring_q.depth);
+  // a gap fills up to the packet's first index, which is less than D ahead
+  assign fill_pending = (wr_index_q[SlotW-1:0] != ts_index_q[SlotW-1:0]);
+  assign fill_final = ((wr_index_q[SlotW-1:0] + 1'b1) == ts_index_q[SlotW-1:0]);
   assign commit_step = grant && wr_frame_end_q;
   assign wr_slot_next = wr_slot_q + 1'b1;
   assign wr_slot_wrap = (wr_slot_next == ring_q.depth);
@@ -505,19 +527,15 @@ module bmcr_ingress
       frame_addr_q <= '0;
       chan_addr_q <= '0;
       channel_q <= '0;
-      fill_left_q <= '0;
-      lead_q <= '0;
       frame_zero_q <= 1'b0;
       cut_q <= 1'b0;
       first_committed_q <= 1'b0;
     end else if (deciding) begin
-      wr_index_q <= anchor ? header_q.first_index : current.commit_index;
+      wr_index_q <= anchor ? header_q.first_index : commit_view_q;
       wr_slot_q <= start_slot;
       frame_addr_q <= start_addr;
       chan_addr_q <= start_addr;
       channel_q <= '0;
-      fill_left_q <= (outcome == OutGap) ? index_diff[SlotW-1:0] : '0;
-      lead_q <= anchor ? '0 : SlotW'(current.commit_index - current.first_valid);
       frame_zero_q <= 1'b1;
       cut_q <= 1'b0;
       first_committed_q <= 1'b0;
@@ -534,14 +552,6 @@ module bmcr_ingress
       end
       if (fill_load || beat_pop) begin
         channel_q <= frame_last ? '0 : channel_q + 1'b1;
-      end
-      if (fill_load && frame_last) begin
-        fill_left_q <= fill_left_q - 1'b1;
-      end
-      if (frame_open && lead_full && !frame_advance) begin
-        lead_q <= lead_q - 1'b1;
-      end else if (frame_advance && !(frame_open && lead_full)) begin
-        lead_q <= lead_q + 1'b1;
       end
       if (data_load && frame_last) begin
         frame_zero_q <= 1'b0;
@@ -659,7 +669,7 @@ module bmcr_ingress
           stream_state_q[s].first_valid <= first_valid_wdata;
         end
         if (gap_record && !gap_merge) begin
-          stream_state_q[s].gap_start <= current.commit_index;
+          stream_state_q[s].gap_start <= commit_view_q;
         end
         if (gap_record) begin
           stream_state_q[s].gap_end <= header_q.first_index;
@@ -701,7 +711,7 @@ module bmcr_ingress
   end
   assign unused_inputs = ^{axis_req_i.tdata[LaneW-1:SampleW], now_ns_i[NsW-1:DueW],
       global_ctl_i.ref_select, global_ctl_i.codec_latency_ns, unused_stream_ctl,
-      current.gap_start, current_play.valid, take_ctl.rate, take_ctl.fill_target,
+      current.gap_start, current.commit_index, current.gap_end, current_play.valid, current_play.tail, take_ctl.rate, take_ctl.fill_target,
       take_ctl.packet_frames};
 
 `ifndef SYNTHESIS
@@ -791,9 +801,9 @@ module bmcr_ingress
   logic writing;
   assign writing = (state_q == PktFill) || (state_q == PktData) || (state_q == PktClose);
 
-  a_lead_matches :
+  a_lead_in_ring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      writing |-> (wr_index_q - stream_state_q[stream_q].first_valid) == IndexW'(lead_q));
+      writing |-> (wr_index_q - stream_state_q[stream_q].first_valid) <= IndexW'(ring_q.depth));
 
   // each kind of event once per packet
   bmcr_ingress_evt_t seen_q;
