@@ -97,7 +97,7 @@ Before the plan, ``make synth`` gave 50,583 cells. About 2,100 of the 2,962 cell
      - 4,300
    * - ingress, with the beat FIFO and timestamp store
      - 8,101
-     - The ingress keeps a local copy only of the fields that a packet in progress needs (base, ring depth and channel count) and reads the rest from the active copy of the registers. The per-stream index state (commit index and slot, first valid index, gap record) sits in one register array that the frame pipeline reads and writes once per frame, with one set of index comparators.
+     - The ingress keeps one copy of the base, ring depth and channel count, for the packet in progress, and reads the rest from the active configuration. The per-stream index state (commit index and slot, first valid index, gap record) is written only from the packet's write index and header, with no incrementer or comparator per stream. The lead over the first valid index and the gap fill follow from the write index, every timestamp push goes through the store's RAM, and the queue counts follow from the pointers. ``make synth`` gives 6,107 cells with 1,562 registers, 307 over the budget. The 576 bits of per-stream state that ``pub_o`` publishes and the 256 bits of timestamp heads remain, and each such flop costs a hold multiplexer and an output inverter besides.
      - 5,800
    * - scheduler
      - 9,873

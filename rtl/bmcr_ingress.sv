@@ -140,7 +140,6 @@ module bmcr_ingress
   logic wr_first_frame_q;
   logic [IndexW-1:0] wr_index_q;
   logic [SlotW-1:0] wr_slot_q;
-  logic [BufAddrW-1:0] frame_addr_q;
   logic [BufAddrW-1:0] chan_addr_q;
   logic [ChanW-1:0] channel_q;
   logic fill_pending;
@@ -354,19 +353,30 @@ module bmcr_ingress
   assign current_play = play_i[stream_q];
 
   // the commit index, gap end and tail of the packet's stream, one cycle old, to
-  // keep the stream select out of the index comparisons
+  // keep the stream select out of the index comparisons. the tail is only used
+  // with the play valid of its own cycle
   logic [StreamW-1:0] view_stream;
-  logic [ IndexW-1:0] commit_view_q;
-  logic [ IndexW-1:0] tail_view_q;
-  logic [ IndexW-1:0] gap_end_view_q;
+  logic tail_valid_view_q;
+  logic [IndexW-1:0] commit_view_q;
+  logic [IndexW-1:0] tail_view_q;
+  logic [IndexW-1:0] gap_end_view_q;
 
   assign view_stream = header_take ? header_q.stream : stream_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_valid_view_q <= 1'b0;
+    end else begin
+      tail_valid_view_q <= play_valid[view_stream];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     commit_view_q <= stream_state_q[view_stream].commit_index;
     tail_view_q <= play_i[view_stream].tail;
     gap_end_view_q <= stream_state_q[view_stream].gap_end;
   end
+
   assign depth_wide = signed'(WideW'(ring_q.depth));
   assign index_diff = header_q.first_index - commit_view_q;
   assign index_wide = WideW'(signed'(index_diff));
@@ -398,10 +408,10 @@ module bmcr_ingress
       index_behind_q <= index_diff[IndexW-1];
       index_equal_q <= (index_diff == '0);
       horizon_behind_q <= horizon_diff[IndexW-1] || (horizon_diff == '0);
-      first_overrun_q <= play_valid[stream_q] && ((tail_wide - depth_wide) >= 0);
+      first_overrun_q <= tail_valid_view_q && ((tail_wide - depth_wide) >= 0);
       // the read position is the tail plus 31, so it has passed the end of the
       // recorded gap's ramp once tail - gap_end >= 24 - 31
-      ramp_passed_q <= play_valid[stream_q] && (signed'(ramp_diff) >= -signed'(IndexW'(ReadLead)));
+      ramp_passed_q <= tail_valid_view_q && (signed'(ramp_diff) >= -signed'(IndexW'(ReadLead)));
     end
   end
 
@@ -452,9 +462,9 @@ module bmcr_ingress
   // frames overwrite the oldest while the playout aligns
   assign room_ok = !room_check_q || (advanced_q ? room_two_q : room_one_q);
 
-  // overrun room of the frame at wr_index, one cycle behind the index and the tail,
-  // so a packet waits one cycle after its decision for the new index and three
-  // after a start or resynchronization for the new tail
+  // overrun room of the frame at wr_index, one cycle behind the index and two behind
+  // the tail, so a packet waits one cycle after its decision for the new index and
+  // three after a start or resynchronization for the new tail
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       room_check_q <= 1'b0;
@@ -462,7 +472,7 @@ module bmcr_ingress
       room_two_q   <= 1'b0;
       advanced_q   <= 1'b0;
     end else begin
-      room_check_q <= play_valid[stream_q];
+      room_check_q <= tail_valid_view_q;
       room_one_q   <= (room_wide - depth_wide) < 0;
       room_two_q   <= (room_wide - depth_wide) < -1;
       advanced_q   <= frame_advance;
@@ -516,15 +526,17 @@ module bmcr_ingress
 
   logic [SlotW-1:0] start_slot;
   logic [BufAddrW-1:0] start_addr;
+  logic [BufAddrW-1:0] next_frame_addr;
 
   assign start_slot = anchor ? '0 : current.commit_slot;
   assign start_addr = ring_q.base + BufAddrW'(start_slot);
+  // channel 0 of the next frame
+  assign next_frame_addr = ring_q.base + BufAddrW'(wr_slot_wrap ? '0 : wr_slot_next);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_index_q <= '0;
       wr_slot_q <= '0;
-      frame_addr_q <= '0;
       chan_addr_q <= '0;
       channel_q <= '0;
       frame_zero_q <= 1'b0;
@@ -533,7 +545,6 @@ module bmcr_ingress
     end else if (deciding) begin
       wr_index_q <= anchor ? header_q.first_index : commit_view_q;
       wr_slot_q <= start_slot;
-      frame_addr_q <= start_addr;
       chan_addr_q <= start_addr;
       channel_q <= '0;
       frame_zero_q <= 1'b1;
@@ -542,10 +553,9 @@ module bmcr_ingress
     end else begin
       if (write_load) begin
         if (frame_last) begin
-          wr_index_q <= wr_index_q + 1'b1;
-          wr_slot_q <= wr_slot_wrap ? '0 : wr_slot_next;
-          frame_addr_q <= wr_slot_wrap ? ring_q.base : frame_addr_q + 1'b1;
-          chan_addr_q <= wr_slot_wrap ? ring_q.base : frame_addr_q + 1'b1;
+          wr_index_q  <= wr_index_q + 1'b1;
+          wr_slot_q   <= wr_slot_wrap ? '0 : wr_slot_next;
+          chan_addr_q <= next_frame_addr;
         end else begin
           chan_addr_q <= chan_addr_q + BufAddrW'(ring_q.depth);
         end

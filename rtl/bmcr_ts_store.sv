@@ -26,7 +26,7 @@ module bmcr_ts_store
   // queue pointers and the head copy
   logic [PtrW-1:0] write_ptr_q[NumStreams];
   logic [PtrW-1:0] fetch_ptr_q[NumStreams];
-  logic [PtrW-1:0] count_q[NumStreams];
+  logic [PtrW-1:0] count[NumStreams];
   logic [NumStreams-1:0] head_valid_q;
   bmcr_ts_entry_t head_q[NumStreams];
   logic [NumStreams-1:0] inflight_q;
@@ -66,7 +66,7 @@ module bmcr_ts_store
   // every push goes through the ram, and an empty queue takes it as its head with
   // the refill that follows
   assign push_accept = push_i && !flush_i[push_stream_i] &&
-      (count_q[push_stream_i] != PtrW'(QueueDepth));
+      (count[push_stream_i] != PtrW'(QueueDepth));
   assign push_ram = push_accept;
 
   // one ram access a cycle, refills first because they are due within a few
@@ -123,19 +123,21 @@ module bmcr_ts_store
 
     assign write_here = push_write && (push_stream_i == StreamW'(s));
 
+    // entries waiting in the ram, plus the head and a refill on its way
+    assign count[s] = (write_ptr_q[s] - fetch_ptr_q[s]) + PtrW'(head_valid_q[s]) +
+        PtrW'(inflight_q[s]);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        write_ptr_q[s] <= '0;
-        fetch_ptr_q[s] <= '0;
-        count_q[s] <= '0;
+        write_ptr_q[s]  <= '0;
+        fetch_ptr_q[s]  <= '0;
         head_valid_q[s] <= 1'b0;
-        inflight_q[s] <= 1'b0;
+        inflight_q[s]   <= 1'b0;
       end else if (flush_i[s]) begin
-        write_ptr_q[s] <= '0;
-        fetch_ptr_q[s] <= '0;
-        count_q[s] <= '0;
+        write_ptr_q[s]  <= '0;
+        fetch_ptr_q[s]  <= '0;
         head_valid_q[s] <= 1'b0;
-        inflight_q[s] <= 1'b0;
+        inflight_q[s]   <= 1'b0;
       end else begin
         if (write_here) begin
           write_ptr_q[s] <= write_ptr_q[s] + 1'b1;
@@ -143,9 +145,8 @@ module bmcr_ts_store
         if (fetch_grant[s]) begin
           fetch_ptr_q[s] <= fetch_ptr_q[s] + 1'b1;
         end
-        count_q[s] <= count_q[s] + PtrW'(write_here) - PtrW'(pop[s]);
         head_valid_q[s] <= head_valid_o[s] && !pop[s];
-        inflight_q[s] <= (inflight_q[s] && !returning[s]) || fetch_grant[s];
+        inflight_q[s]   <= (inflight_q[s] && !returning[s]) || fetch_grant[s];
       end
     end
 
@@ -160,7 +161,7 @@ module bmcr_ts_store
 `ifndef SYNTHESIS
   a_push_not_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      push_accept |-> count_q[push_stream_i] < PtrW'(QueueDepth));
+      push_accept |-> count[push_stream_i] < PtrW'(QueueDepth));
   a_push_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push_i && !push_ready_o |=> push_i && $stable(
@@ -170,22 +171,32 @@ module bmcr_ts_store
   ));
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_check
-    logic [PtrW-1:0] held;
-    assign held = (write_ptr_q[s] - fetch_ptr_q[s]) + PtrW'(head_valid_q[s]) + PtrW'(inflight_q[s]);
+    logic [PtrW-1:0] held_q;
+
+    // pushes less pops, counted apart from the pointers
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q <= '0;
+      end else if (flush_i[s]) begin
+        held_q <= '0;
+      end else begin
+        held_q <= held_q + PtrW'(push_write && (push_stream_i == StreamW'(s))) - PtrW'(pop[s]);
+      end
+    end
 
     a_pop_not_empty :
     assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i[s] && !flush_i[s] |->
         head_valid_o[s]);
     a_count_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) count_q[s] <= PtrW'(QueueDepth));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count[s] <= PtrW'(QueueDepth));
     a_count_consistent :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) held == count_q[s]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held_q == count[s]);
     a_bypass_empty :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        count_q[s] == '0 |-> !head_valid_q[s] && !inflight_q[s]);
+        count[s] == '0 |-> !head_valid_q[s] && !inflight_q[s]);
     a_head_refill :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        pop[s] && (count_q[s] > PtrW'(1)) |-> ##[1:RefillCycles] (head_valid_o[s] || flush_i[s]));
+        pop[s] && (count[s] > PtrW'(1)) |-> ##[1:RefillCycles] (head_valid_o[s] || flush_i[s]));
   end
 `endif
 
