@@ -99,7 +99,7 @@ Per-stream state that moves into a register array is read at the start of a visi
      - 4,000
    * - ingress, with the beat FIFO and timestamp store
      - 8,101
-     - The ingress keeps a local copy only of the fields that a packet in progress needs (base, ring depth and channel count) and reads the rest from the active copy of the registers. The per-stream index state (commit index and slot, first valid index, gap record) sits in one register array that the frame pipeline reads and writes once per frame, with one set of index comparators.
+     - The ingress keeps one copy of the base, ring depth and channel count, for the packet in progress, and reads the rest from the active configuration. The per-stream index state (commit index and slot, first valid index, gap record) is written only from the packet's write index and header, with no incrementer or comparator per stream. The lead over the first valid index and the gap fill follow from the write index, every timestamp push goes through the store's RAM, and the queue counts follow from the pointers. ``make synth`` gives 6,107 cells with 1,562 registers, 307 over the budget. The 576 bits of per-stream state that ``pub_o`` publishes and the 256 bits of timestamp heads remain, and each such flop costs a hold multiplexer and an output inverter besides.
      - 5,600
    * - scheduler
      - 9,873
@@ -206,19 +206,29 @@ Ports
 Behaviour
 ~~~~~~~~~
 
-Beats enter a holding FIFO of eight entries and the first beat's sideband a header register, so ``tready`` stays high while the RAM port is busy. The first beat is classified by the rules of the interface. The horizon and tail come from ``play_i``. While ``play_i[s].valid`` is low, no packet is late by index and the overrun test is not made, so the newest audio overwrites the oldest while the playout aligns. The first valid index still follows the commit index.
+Beats enter a holding FIFO of eight entries and the first beat's sideband a header register, so ``tready`` stays high while the RAM port is busy. The header keeps the presentation time as its difference to the arrival time. When the header is taken, the ingress copies the base, ring depth and channel count of the packet's stream from ``stream_ctl_i`` and reads its ``LATENCY`` there, and the packet is written under that copy. The first beat is classified by the rules of the interface. The horizon and tail come from ``play_i``. While ``play_i[s].valid`` is low, no packet is late by index and the overrun test is not made, so the newest audio overwrites the oldest while the playout aligns. The first valid index still follows the commit index.
 
 Sample b of a packet has channel ``b mod C``. The write address starts at ``base + slot`` for each frame and moves by D per channel. After the write grant of a frame's last beat the commit index moves by one and the commit slot moves by one with wrap at D. ``pub_o`` shows the new values on the next cycle.
 
 A start or resynchronization sets the commit index and first valid index to the packet's first index and the commit slot to zero, clears the gap record, discards that stream's queued timestamps and pulses ``resync_o``. The first valid index then follows the commit index so that ``commit_index - first_valid`` never exceeds D. This keeps every index comparison of the playout within 2^31.
 
-A gap writes zero to indices e to ``first_index`` - 1 of every channel with ``fill`` set, before the packet's own samples, and records ``gap_start = e`` and ``gap_end = first_index`` in ``pub_o``. The commit index moves over the gap frame by frame. A newer gap replaces the record.
+A gap writes zero to indices e to ``first_index`` - 1 of every channel with ``fill`` set, before the packet's own samples, and records ``gap_start = e`` and ``gap_end = first_index`` in ``pub_o``. The commit index moves over the gap frame by frame.
+
+Each stream keeps one gap record, and the playout mutes around it. A second gap that arrives while the playout still ramps around the first must not shorten that ramp, so a new gap merges into a valid record until the playout has passed the record's end plus the 24-frame ramp. A merge keeps ``gap_start`` and sets ``gap_end`` to the new packet's first index. Otherwise the new gap replaces the record. The read position of the playout is ``play_i[s].tail + 31``, which is the read index of the reference and floor(x) of a resampled stream. The playout has passed the ramp when ``tail + 31 - (gap_end + 24)``, taken as a signed 32-bit difference, is zero or more, with the tail captured when the first beat is classified. The audio received between two merged gaps is muted with them, and the ramp back to full level starts after the last gap.
+
+The special cases have these outcomes:
+
+* While ``play_i[s].valid`` is low, and after a start or resynchronization until the scheduler has dropped ``play_i[s].valid`` once, the playout has passed nothing. Every gap then merges into a valid record, and a stream that starts playing inside the merged record stays silent up to its end.
+* A start, a resynchronization and a restart clear the record, so the next gap is recorded on its own.
+* A gap that starts exactly at the recorded ``gap_end`` extends the record, so the two read as one gap. This happens when the packet that ended the first gap committed no frame, for example a malformed packet shorter than one frame.
+* With the read position exactly at ``gap_end + 24`` the ramp is complete, and a new gap replaces the record.
+* A decided packet of a playing stream whose playout has passed the ramp clears ``gap_valid``. No mute target changes, because the read position is already beyond ``gap_end``, and a record is never compared with a read position more than 2^31 away.
 
 The overrun test of frame n is ``n - tail >= D``. A packet cut by overrun commits the frames before the cut. A packet whose beat count is not a multiple of C reports ``MALFORMED`` and discards its incomplete last frame. Only one event of each kind is reported per packet.
 
-The timestamp of an accepted packet is held until ``tlast``. If its first frame was committed, the entry ``{first_index[15:0], due[47:0]}`` is pushed into the stream's queue, or dropped if the queue holds 32 entries. The store is one ``bmcr_sp_ram`` of 128 x 64 bits with 32 entries per stream. The ingress keeps a copy of each queue's head in flops so that ``ts_head_o`` is always valid, and refills it from the RAM after a pop. ``ts_pop_i`` removes the head, and it is never raised for an empty queue. The next head is shown within four cycles of a pop. A step, a restart and a resynchronization empty the queues they concern.
+The timestamp of an accepted packet is held until ``tlast``. If its first frame was committed, the entry ``{first_index[15:0], due[47:0]}`` is pushed into the stream's queue, or dropped if the queue holds 32 entries. The store is one ``bmcr_sp_ram`` of 128 x 64 bits with 32 entries per stream. The ingress keeps a copy of each queue's head in flops so that ``ts_head_o`` is always valid, and refills it from the RAM after a pop. Every push is written to the RAM, and an empty queue takes the entry as its head through the refill that follows. ``ts_pop_i`` removes the head, and it is never raised for an empty queue. The next head is shown within four cycles of a pop. A step, a restart and a resynchronization empty the queues they concern.
 
-A restart takes effect when no packet of the stream is in progress. The stream then has no data and ``pub_o[s].active`` is low.
+A restart takes effect when no packet of the stream is in progress. The stream then has no data and ``pub_o[s].active`` is low. ``restart_i[s]`` pulses in the first cycle in which ``stream_ctl_i[s]`` shows the new configuration, and the active configuration changes at no other time. A restart that arrives in the cycle in which a packet of the stream is taken applies first, so that packet starts the stream under the new configuration.
 
 Time base
 ---------
