@@ -97,6 +97,14 @@ package bmcr_model_pkg;
   localparam int unsigned EventCommitError = 9;
   localparam int unsigned EventW = 10;
 
+  // STATE.REFUSAL codes, in the order the commit check applies them
+  localparam int unsigned RefusalNone = 0;
+  localparam int unsigned RefusalRate = 1;
+  localparam int unsigned RefusalChannels = 2;
+  localparam int unsigned RefusalDepth = 3;
+  localparam int unsigned RefusalFit = 4;
+  localparam int unsigned RefusalOverlap = 5;
+
   // events that the ingress decides on its own
   localparam logic [EventW-1:0] IngressEventMask = 10'h01F;
 
@@ -313,6 +321,7 @@ package bmcr_model_pkg;
     bit [31:0] missing_count[NumStreams];
     bit [31:0] discont_count[NumStreams];
     bit commit_refused[NumStreams];
+    int unsigned refusal[NumStreams];
     bit played[NumStreams];
     bit resampled[NumStreams];
 
@@ -345,6 +354,7 @@ package bmcr_model_pkg;
         missing_count[s] = '0;
         discont_count[s] = '0;
         commit_refused[s] = 0;
+        refusal[s] = RefusalNone;
         played[s] = 0;
         resampled[s] = 0;
         streams[s].restart();
@@ -580,7 +590,7 @@ package bmcr_model_pkg;
           OffsetMissingCount: data = missing_count[stream];
           OffsetDiscontCount: data = discont_count[stream];
           OffsetState: begin
-            data  = '0;
+            data  = 32'(refusal[stream]) << 8;
             known = ~32'h0000_0007;
             if (!ctrl_enable || !active_cfg[stream].enable) known = 32'hFFFF_FFFF;
             if (resampled_now(stream)) known[4] = 0;
@@ -686,7 +696,7 @@ package bmcr_model_pkg;
             ref_shadow  = wdata[5:4];
           end
           if (!old_enable && ctrl_enable) begin
-            for (int s = 0; s < NumStreams; s++) commit_stream(s);
+            for (int s = 0; s < NumStreams; s++) commit_stream(s, 1);
             ref_active = ref_shadow;
             loops_ran  = 1;
           end
@@ -697,7 +707,7 @@ package bmcr_model_pkg;
         end
         AddrCommit: begin
           if (lanes[0] && ctrl_enable) begin
-            for (int s = 0; s < NumStreams; s++) if (wdata[s]) commit_stream(s);
+            for (int s = 0; s < NumStreams; s++) if (wdata[s]) commit_stream(s, 0);
             if (wdata[4]) ref_active = ref_shadow;
             note_enabled();
           end
@@ -725,35 +735,61 @@ package bmcr_model_pkg;
       return cfg.base + cfg.channels * cfg.depth;
     endfunction
 
-    function bit partition_ok(int unsigned stream, stream_config_t cfg);
-      if (!cfg.enable) return 1;
-      if (cfg.rate > 2) return 0;
-      if (cfg.channels == 0 || cfg.channels > PortSlots / frames_per_rate(cfg.rate)) return 0;
-      if (partition_end(cfg) > RingWords) return 0;
-      if (cfg.depth < cfg.fill_target + MarginFrames + cfg.packet_frames) return 0;
-      for (int other = 0; other < NumStreams; other++) begin
-        if (other == stream || !active_cfg[other].enable) continue;
-        if (cfg.base < partition_end(
-                active_cfg[other]
-            ) && active_cfg[other].base < partition_end(
-                cfg
-            ))
-          return 0;
-      end
-      return 1;
+    static function bit partitions_overlap(stream_config_t a, stream_config_t b);
+      return a.base < partition_end(b) && b.base < partition_end(a);
     endfunction
 
-    function void commit_stream(int unsigned stream);
-      if (partition_ok(stream, shadow[stream])) begin
+    // Reason of a refusal, the first that applies. The enable commit checks a stream against
+    // the streams before it in the same commit, a COMMIT against every other active stream.
+    function int unsigned refusal_reason(int unsigned stream, stream_config_t cfg,
+                                         bit enable_commit);
+      if (!cfg.enable) return RefusalNone;
+      if (cfg.rate > 2) return RefusalRate;
+      if (cfg.channels == 0 || cfg.channels > PortSlots / frames_per_rate(cfg.rate))
+        return RefusalChannels;
+      if (cfg.depth < cfg.fill_target + MarginFrames + cfg.packet_frames) return RefusalDepth;
+      if (partition_end(cfg) > RingWords) return RefusalFit;
+      for (int other = 0; other < NumStreams; other++) begin
+        if (other == stream || !active_cfg[other].enable) continue;
+        if (enable_commit && other > int'(stream)) continue;
+        if (partitions_overlap(cfg, active_cfg[other])) return RefusalOverlap;
+      end
+      return RefusalNone;
+    endfunction
+
+    function bit partition_ok(int unsigned stream, stream_config_t cfg, bit enable_commit = 0);
+      return refusal_reason(stream, cfg, enable_commit) == RefusalNone;
+    endfunction
+
+    // a refused stream stops and keeps its other active fields, so it holds no partition
+    function void commit_stream(int unsigned stream, bit enable_commit);
+      int unsigned reason;
+      reason = refusal_reason(stream, shadow[stream], enable_commit);
+      refusal[stream] = reason;
+      if (reason == RefusalNone) begin
         active_cfg[stream] = shadow[stream];
         commit_refused[stream] = 0;
         streams[stream].restart();
         streams[stream].channels = shadow[stream].channels;
         streams[stream].depth = shadow[stream].depth;
       end else begin
+        active_cfg[stream].enable = 0;
         commit_refused[stream] = 1;
         events[stream][EventCommitError] = 1;
+        streams[stream].restart();
       end
+    endfunction
+
+    // no two enabled active partitions share a word
+    function bit partitions_disjoint();
+      for (int a = 0; a < NumStreams; a++) begin
+        for (int b = a + 1; b < NumStreams; b++) begin
+          if (active_cfg[a].enable && active_cfg[b].enable &&
+              partitions_overlap(active_cfg[a], active_cfg[b]))
+            return 0;
+        end
+      end
+      return 1;
     endfunction
 
     function void raise_event(int unsigned stream, int unsigned bit_index);

@@ -1,8 +1,547 @@
 // commit, gap, word-clock and port budget tests
 
+localparam logic [31:0] ReviewRefusalMask = 32'h0000_0700;
+localparam int unsigned ReviewRefusalLsb = 8;
+localparam int unsigned ReviewRampSteps = 24;
+
+// port checks: review_port_restart(p, mode) starts the check of a port again
+function automatic void review_port_restart(int unsigned p, port_mode_e mode);
+  integ_aligned[p] = 1'b0;
+  integ_frames[p] = 0;
+  integ_failures[p] = 0;
+  integ_before[p].delete();
+  model_aligned[p] = 1'b0;
+  model_candidates[p].delete();
+  model_confirmed[p] = 0;
+  model_search[p] = 0;
+  model_failures[p] = 0;
+  model_frames[p] = 0;
+  model_before[p].delete();
+  if (talker_started[p]) talker_cfg[p].first_index = talker_newest[p] - 200;
+  port_mode[p] = mode;
+endfunction
+
+// the testbench view of a stream follows its active configuration
+function automatic stream_cfg_t review_active(int unsigned s);
+  stream_cfg_t cfg;
+  bmcr_model_pkg::stream_config_t active;
+  active = errors_model.active_cfg[s];
+  cfg.enable = active.enable && errors_model.ctrl_enable;
+  cfg.channels = active.channels;
+  cfg.rate = bmcr_rate_e'(active.rate[1:0]);
+  cfg.base = active.base;
+  cfg.depth = active.depth;
+  cfg.fill_target = active.fill_target;
+  cfg.packet_frames = active.packet_frames;
+  cfg.latency_ns = active.latency_ns;
+  return cfg;
+endfunction
+
+// After a commit: STATE.REFUSAL, COMMIT_ERROR and whether the stream runs, against the model.
+// COMMIT_ERROR is cleared afterwards.
+task automatic review_expect_commit(string what);
+  logic [31:0] data;
+  bit running;
+  wait_commit_idle();
+  check(errors_model.partitions_disjoint(), $sformatf(
+        "%s: the model leaves two enabled partitions sharing a word", what));
+  for (int unsigned s = 0; s < NumStreams; s++) begin
+    running = errors_model.ctrl_enable && errors_model.active_cfg[s].enable;
+    apb_read(stream_reg(s, RegState), data);
+    check(data[10:8] == 3'(errors_model.refusal[s]), $sformatf(
+          "%s: stream %0d STATE.REFUSAL %0d, expected %0d", what, s, data[10:8],
+          errors_model.refusal[s]));
+    check((data[2:0] != 3'(StDisabled)) == running, $sformatf(
+          "%s: stream %0d STATE %0d, expected %s", what, s, data[2:0],
+          running ? "enabled" : "disabled"));
+    apb_read(stream_reg(s, RegEvents), data);
+    check(data[EvCommitError] == errors_model.events[s][bmcr_model_pkg::EventCommitError],
+          $sformatf("%s: stream %0d COMMIT_ERROR %0b, expected %0b", what, s, data[EvCommitError],
+                    errors_model.events[s][bmcr_model_pkg::EventCommitError]));
+    errors_write(stream_reg(s, RegEvents), 32'(1) << EvCommitError);
+  end
+endtask
+
+task automatic review_expect_playing(int unsigned s, string what);
+  apb_expect(stream_reg(s, RegState), 32'(StPlaying), 32'h7, $sformatf(
+             "%s: stream %0d STATE", what, s));
+endtask
+
+// a configuration that the commit check refuses for the given reason
+function automatic stream_cfg_t review_refused(stream_cfg_t cfg, int unsigned reason);
+  case (reason)
+    bmcr_model_pkg::RefusalChannels: begin
+      cfg.rate = Rate192k;
+      cfg.channels = 5;
+    end
+    bmcr_model_pkg::RefusalDepth: cfg.depth = cfg.fill_target + 64 + cfg.packet_frames - 1;
+    bmcr_model_pkg::RefusalFit: cfg.base = 12_288 - cfg.channels * cfg.depth + 1;
+    default: ;
+  endcase
+  return cfg;
+endfunction
+
+// shadow of a stream, with RATE 3 written as a raw field
+task automatic review_shadow(int unsigned s, stream_cfg_t cfg, bit rate_three);
+  logic [31:0] word;
+  errors_shadow(s, cfg);
+  if (rate_three) begin
+    word = cfg_word(cfg);
+    word[17:16] = 2'd3;
+    errors_write(stream_reg(s, RegCfg), word);
+  end
+endtask
+
+// ports of stopped streams must be silent once their ports are disabled
+task automatic review_ports_follow(logic [NumStreams-1:0] restarted, int unsigned reference);
+  wait_us(120.0);
+  for (int unsigned p = 0; p < NumStreams; p++) begin
+    stream_cfg[p] = review_active(p);
+    if (!stream_cfg[p].enable) begin
+      port_mode[p] = PortSilent;
+    end else if (restarted[p]) begin
+      review_port_restart(p, p == reference ? PortIntegrity : PortModel);
+      port_ramp_check[p] = 1'b0;
+    end
+  end
+endtask
+
+// One ordered pair: stream a plays on words 0 to 3,071, stream b elsewhere as the reference.
+// The host moves b onto a's words and gives a a refused configuration in one COMMIT.
+task automatic review_overlap_pair(int unsigned a, int unsigned b, int unsigned reason,
+                                   string what);
+  stream_cfg_t moved;
+  stream_cfg_t refused;
+  int unsigned frames_before;
+  for (int unsigned s = 0; s < NumStreams; s++) begin
+    stream_cfg[s] = stream_off();
+    talker_cfg[s].enable = 1'b0;
+    port_mode[s] = PortSilent;
+  end
+  stream_cfg[a] = stream_on(16, Rate48k, 0, 192, 48, 6, 400_000);
+  stream_cfg[b] = stream_on(16, Rate48k, 6144, 192, 48, 6, 400_000);
+  talker_cfg[a] = talker_default(PayloadRandom, 6, 32'(rng.next()));
+  talker_cfg[b] = talker_default(PayloadCode, 6, 32'(rng.next()));
+  for (int unsigned s = 0; s < NumStreams; s++) errors_shadow(s, stream_cfg[s]);
+  errors_write(RegCtrl, {26'd0, 2'(b), 4'd1});
+  review_expect_commit($sformatf("%s: enable", what));
+  review_port_restart(a, PortModel);
+  review_port_restart(b, PortIntegrity);
+  port_ramp_check[a] = 1'b1;
+  port_ramp_check[b] = 1'b1;
+  start_talkers(1'b0);
+  wait_checked(RampFrames + 20);
+  review_expect_playing(a, what);
+  review_expect_playing(b, what);
+
+  // the move
+  port_mode[a] = PortUnchecked;
+  port_mode[b] = PortUnchecked;
+  moved = stream_cfg[b];
+  moved.base = 0;
+  refused = review_refused(stream_cfg[a], reason);
+  errors_shadow(b, moved);
+  review_shadow(a, refused, reason == bmcr_model_pkg::RefusalRate);
+  errors_write(RegCommit, (32'(1) << a) | (32'(1) << b));
+  review_expect_commit($sformatf("%s: move", what));
+  check(errors_model.refusal[a] == reason, $sformatf(
+        "%s: the model gives stream %0d refusal %0d, expected %0d", what, a,
+        errors_model.refusal[a], reason));
+  check(errors_model.refusal[b] == (a < b ? bmcr_model_pkg::RefusalNone :
+        bmcr_model_pkg::RefusalOverlap), $sformatf(
+        "%s: the model gives stream %0d refusal %0d", what, b, errors_model.refusal[b]));
+  review_ports_follow((4'(1) << a) | (4'(1) << b), b);
+
+  // the moved stream plays from its new words while the stopped one's talker goes on
+  if (stream_cfg[b].enable) begin
+    frames_before = codec_count[b];
+    wait_checked(RampFrames + 40);
+    review_expect_playing(b, $sformatf("%s: after the move", what));
+    check(integ_failures[b] == 0 && integ_frames[b] >= RampFrames + 40, $sformatf(
+          "%s: port %0d checked %0d frames with %0d failures after the move", what, b,
+          integ_frames[b], integ_failures[b]));
+  end else begin
+    wait_us(600.0);
+  end
+  review_expect_commit($sformatf("%s: end", what));
+  for (int unsigned s = 0; s < NumStreams; s++) port_mode[s] = PortUnchecked;
+  stop_talkers();
+  wait_us(300.0);
+  errors_write(RegCtrl, {26'd0, 2'(b), 4'd0});
+  wait_us(100.0);
+endtask
+
+// commit_overlap: stream 1 on words 0 to 3,071 is refused while stream 2 moves onto them
+task automatic test_commit_overlap();
+  watchdog_cycles = 64'd8_000_000;
+  errors_model.reset();
+  bringup(0);
+  errors_model_bringup(0);
+  review_expect_commit("bring-up");
+  errors_write(RegCtrl, 32'h0);
+  review_overlap_pair(1, 2, bmcr_model_pkg::RefusalDepth, "commit_overlap");
+endtask
+
+// commit_overlap_orders: every ordered pair, each refused for one of the four field reasons
+task automatic test_commit_overlap_orders();
+  int unsigned round;
+  watchdog_cycles = 64'd60_000_000;
+  errors_model.reset();
+  bringup(0);
+  errors_model_bringup(0);
+  review_expect_commit("bring-up");
+  errors_write(RegCtrl, 32'h0);
+  round = 0;
+  for (int unsigned a = 0; a < NumStreams; a++) begin
+    for (int unsigned b = 0; b < NumStreams; b++) begin
+      if (a == b) continue;
+      review_overlap_pair(a, b, 1 + round % 4, $sformatf("pair %0d then %0d", a, b));
+      round++;
+    end
+  end
+endtask
+
+// random shadow of stream s: its own channel count, rate 48 kHz, or a field that is refused
+localparam int unsigned ReviewChannels[NumStreams] = '{4, 8, 2, 6};
+
+function automatic stream_cfg_t review_random_cfg(int unsigned s, output bit rate_three);
+  stream_cfg_t cfg;
+  int unsigned pick;
+  cfg = stream_on(ReviewChannels[s], Rate48k, rng.below(12) * 1024, 192, 48, 6, 400_000);
+  rate_three = 1'b0;
+  if (rng.chance(15)) cfg.enable = 1'b0;
+  if (rng.chance(30)) cfg.base = cfg.base + rng.below(1024);
+  pick = rng.below(3);
+  cfg.depth = pick == 0 ? 120 : pick == 1 ? 192 : 256;
+  pick = rng.below(100);
+  if (pick < 8) rate_three = 1'b1;
+  else if (pick < 14) cfg.channels = rng.chance(50) ? 0 : 17 + rng.below(15);
+  else if (pick < 20) begin
+    cfg.rate = Rate96k;
+    cfg.channels = 9 + rng.below(8);
+  end else if (pick < 30) cfg.depth = 100 + rng.below(18);
+  return cfg;
+endfunction
+
+// commit_random: random enable commits and COMMITs of several streams against the model
+task automatic test_commit_random();
+  stream_cfg_t cfg;
+  bit rate_three;
+  logic [NumStreams-1:0] named;
+  logic [NumStreams-1:0] restarted;
+  int unsigned reference;
+  int unsigned steps;
+  int unsigned refusals[8];
+  int unsigned playing;
+  watchdog_cycles = 64'd80_000_000;
+  steps = 16;
+  foreach (refusals[r]) refusals[r] = 0;
+  for (int unsigned s = 0; s < NumStreams; s++) begin
+    stream_cfg[s] = stream_on(ReviewChannels[s], Rate48k, 3072 * s, 192, 48, 6, 400_000);
+    talker_cfg[s] = talker_default(s == 0 ? PayloadCode : PayloadRandom, 6, 32'(rng.next()));
+  end
+  for (int unsigned s = 0; s < NumStreams; s++) talker_cfg[s].payload = PayloadCode;
+  errors_model.reset();
+  bringup(0);
+  errors_model_bringup(0);
+  reference = 0;
+  review_expect_commit("bring-up");
+  review_ports_follow(4'hF, reference);
+  start_talkers(1'b0);
+  for (int unsigned step = 0; step < steps; step++) begin
+    named = '0;
+    if (step % 4 == 3) begin
+      // enable commit of all four with a new reference
+      for (int unsigned s = 0; s < NumStreams; s++) port_mode[s] = PortUnchecked;
+      errors_write(RegCtrl, {26'd0, 2'(reference), 4'd0});
+      wait_us(150.0);
+      for (int unsigned s = 0; s < NumStreams; s++) begin
+        cfg = review_random_cfg(s, rate_three);
+        review_shadow(s, cfg, rate_three);
+      end
+      reference = rng.below(NumStreams);
+      errors_write(RegCtrl, {26'd0, 2'(reference), 4'd1});
+      named = 4'hF;
+      note($sformatf("commit_random step %0d: enable commit, reference %0d", step, reference));
+    end else begin
+      while (named == 0) named = 4'(rng.next());
+      for (int unsigned s = 0; s < NumStreams; s++) begin
+        if (!named[s]) continue;
+        port_mode[s] = PortUnchecked;
+        cfg = review_random_cfg(s, rate_three);
+        review_shadow(s, cfg, rate_three);
+      end
+      errors_write(RegCommit, 32'(named));
+      note($sformatf("commit_random step %0d: COMMIT 0x%01h", step, named));
+    end
+    review_expect_commit($sformatf("step %0d", step));
+    restarted = '0;
+    for (int unsigned s = 0; s < NumStreams; s++) begin
+      if (named[s]) refusals[errors_model.refusal[s]]++;
+      if (named[s] && errors_model.refusal[s] == 0) restarted[s] = 1'b1;
+      note($sformatf(
+           "  stream %0d: refusal %0d, active %0b base %0d depth %0d channels %0d",
+           s,
+           errors_model.refusal[s],
+           errors_model.active_cfg[s].enable,
+           errors_model.active_cfg[s].base,
+           errors_model.active_cfg[s].depth,
+           errors_model.active_cfg[s].channels
+           ));
+    end
+    review_ports_follow(restarted, reference);
+
+    // every running stream plays what its talker sent, so no two share a word
+    wait_checked(RampFrames + 30);
+    playing = 0;
+    for (int unsigned s = 0; s < NumStreams; s++) begin
+      if (!stream_cfg[s].enable) continue;
+      playing++;
+      review_expect_playing(s, $sformatf("step %0d", step));
+      check(checked_frames(s) >= RampFrames + 30 && integ_failures[s] == 0 &&
+                model_failures[s] == 0, $sformatf(
+            "step %0d: port %0d checked %0d frames, %0d failures", step, s, checked_frames(s),
+            integ_failures[s] + model_failures[s]));
+    end
+    note($sformatf("commit_random step %0d: %0d streams play", step, playing));
+  end
+  for (int unsigned r = 0; r < 6; r++) note($sformatf("refusal %0d: %0d commits", r, refusals[r]));
+  for (int unsigned r = 1; r < 6; r++) begin
+    check(refusals[r] > 0, $sformatf("commit_random: no commit was refused for reason %0d", r));
+  end
+  stop_talkers();
+endtask
+
+// mute shift that turns sample code n of port p into the frame, -1 when none does
+function automatic int review_shift(int unsigned p, bmcr_codec_frame frame,
+                                    logic [IndexW-1:0] index);
+  bit fits;
+  for (int k = 0; k <= int'(MuteShift); k++) begin
+    fits = 1'b1;
+    for (int unsigned c = 0; c < stream_cfg[p].channels && fits; c++) begin
+      fits = frame.sample(c) == mute(sample_code(p, c, index), k);
+    end
+    if (fits) return k;
+  end
+  return -1;
+endfunction
+
+// One pair of gaps on the reference port: indices [first_start, first_end) and
+// [second_start, second_end) were never sent. Every missing sample plays as zero, the mute shift
+// moves by at most one step a frame, no ramp back to full level starts before the second gap
+// when the gaps are closer than the ramp, and full level comes back after the second gap.
+function automatic void review_check_gaps(int unsigned p, logic [IndexW-1:0] first_start,
+                                          logic [IndexW-1:0] first_end,
+                                          logic [IndexW-1:0] second_start,
+                                          logic [IndexW-1:0] second_end, string what);
+  bmcr_codec_frame frame;
+  logic [IndexW-1:0] index;
+  logic [IndexW-1:0] offset;
+  int shift[$];
+  logic [IndexW-1:0] frame_index[$];
+  int first_frame;
+  int last_frame;
+  int last_j;
+  int last_k;
+  int lowest;
+  int distance;
+  bit found;
+  bit in_gap;
+  real error_ns;
+  int unsigned errors_before;
+  string trace;
+  errors_before = errors;
+
+  // a full-level frame well before the first gap fixes the index of every frame
+  found = 1'b0;
+  for (int j = codec_log[p].size() - 1; j >= 0 && !found; j--) begin
+    frame = codec_log[p][j];
+    if (frame.bits != frame_bits(stream_cfg[p].rate) || !code_matches(frame.sample(0), p, 0))
+      continue;
+    index = integ_full_index(p, frame.sample(0) [15:0]);
+    if ($signed(index - first_start) < -40 && $signed(index - first_start) > -80 &&
+        review_shift(p, frame, index) == 0) begin
+      offset = index - IndexW'(frame.number);
+      found  = 1'b1;
+    end
+  end
+  check(found, $sformatf("%s: no full-level frame 40 to 80 frames before the first gap", what));
+  if (!found) return;
+  first_frame = int'(first_start - 40 - offset);
+  last_frame = int'(second_end + 60 - offset);
+  check(last_frame < int'(codec_log[p].size()), $sformatf(
+        "%s: the port has not played 60 frames past the second gap", what));
+  if (last_frame >= int'(codec_log[p].size())) return;
+
+  // shift of every frame, zero inside the gaps
+  for (int j = first_frame; j <= last_frame; j++) begin
+    frame = codec_log[p][j];
+    index = offset + IndexW'(frame.number);
+    frame_index.push_back(index);
+    in_gap = $signed(index - first_start) >= 0 && $signed(index - first_end) < 0 ||
+        $signed(index - second_start) >= 0 && $signed(index - second_end) < 0;
+    check(frame.bits == frame_bits(stream_cfg[p].rate), $sformatf(
+          "%s: port %0d frame %0d has %0d bits", what, p, frame.number, frame.bits));
+    check(frame_zero_above(frame, stream_cfg[p].channels) && frame_pads_zero(frame), $sformatf(
+          "%s: port %0d frame %0d has data outside its samples", what, p, frame.number));
+    if (in_gap) begin
+      check(errors_frame_silent(frame), $sformatf(
+            "%s: port %0d frame %0d plays 0x%06h for missing index %0d", what, p, frame.number,
+            frame.sample(0), index));
+      shift.push_back(-1);
+      continue;
+    end
+    shift.push_back(errors_frame_silent(frame) ? int'(MuteShift) : review_shift(p, frame, index));
+    check(shift[$] >= 0, $sformatf(
+          "%s: port %0d frame %0d slot 0 0x%06h is no mute step of index %0d (0x%06h)", what, p,
+          frame.number, frame.sample(0), index, sample_code(p, 0, index)));
+    if (shift[$] == 0) begin
+      error_ns = departure_error_ns(p, frame, index);
+      check(error_ns <= ErrorsFrameNs / 2.0 + 300.0 && error_ns >= -ErrorsFrameNs / 2.0 - 300.0,
+            $sformatf("%s: port %0d index %0d leaves %0.1f ns from its due time", what, p, index,
+                      error_ns));
+    end
+  end
+
+  // one ramp step a frame at most, over the gaps as well
+  last_j = -1;
+  last_k = -1;
+  // a silent frame is at shift 23 or 24, whichever is nearer the frame before
+  foreach (shift[j]) begin
+    if (shift[j] < 0) continue;
+    if (shift[j] == int'(MuteShift) && last_k >= 0 && last_k < int'(MuteShift)) shift[j] = MuteShift - 1;
+    if (last_j >= 0) begin
+      check(shift[j] - last_k <= j - last_j && last_k - shift[j] <= j - last_j, $sformatf(
+            "%s: port %0d index %0d at mute shift %0d, %0d frames after shift %0d", what, p,
+            frame_index[j], shift[j], j - last_j, last_k));
+    end
+    last_j = j;
+    last_k = shift[j];
+  end
+
+  // The look-ahead allows the whole ramp before the first gap. For gaps closer than the ramp,
+  // the level never rises from the start of that ramp to the second gap.
+  distance = int'(second_start - first_end);
+  lowest = int'(MuteShift);
+  last_k = -1;
+  foreach (shift[j]) begin
+    if (shift[j] < 0) continue;
+    if (frame_index[j] == first_start - 1) begin
+      check(shift[j] >= ErrorsLongRamp, $sformatf(
+            "%s: port %0d index %0d before the first gap at mute shift %0d", what, p,
+            frame_index[j], shift[j]));
+    end
+    if ($signed(frame_index[j] - first_end) >= 0 && $signed(frame_index[j] - second_start) < 0 &&
+        shift[j] < lowest)
+      lowest = shift[j];
+    if (distance < int'(ReviewRampSteps) &&
+        $signed(frame_index[j] - first_start) >= -int'(ReviewRampSteps) &&
+        $signed(frame_index[j] - second_start) < 0) begin
+      check(last_k < 0 || shift[j] >= last_k, $sformatf(
+            "%s: port %0d index %0d at mute shift %0d after %0d, the level rises before the second gap",
+            what, p, frame_index[j], shift[j], last_k));
+      last_k = shift[j];
+    end
+  end
+
+  // full level comes back after the second gap, starting from silence
+  foreach (shift[j]) begin
+    if (frame_index[j] == second_end) begin
+      check(shift[j] >= ErrorsLongRamp, $sformatf(
+            "%s: port %0d index %0d after the second gap at mute shift %0d", what, p,
+            frame_index[j], shift[j]));
+    end
+    if ($signed(frame_index[j] - second_end) >= int'(ReviewRampSteps) + 2) begin
+      check(shift[j] == 0, $sformatf(
+            "%s: port %0d index %0d, %0d frames after the second gap, at mute shift %0d", what,
+            p, frame_index[j], int'(frame_index[j] - second_end), shift[j]));
+    end
+  end
+  // the shifts around the gaps, for the log of a failing pair
+  if (errors != errors_before) begin
+    trace = "";
+    foreach (shift[j]) begin
+      if ($signed(frame_index[j] - first_start) >= -30 &&
+          $signed(frame_index[j] - second_end) < int'(ReviewRampSteps) + 2)
+        trace = {trace, $sformatf(" %0d:%0d", int'(frame_index[j] - first_start), shift[j])};
+    end
+    note($sformatf("%s: index from the first gap : shift (-1 in a gap)%s", what, trace));
+  end
+  note($sformatf(
+       "%s: gaps %0d..%0d and %0d..%0d, lowest shift between them %0d", what, first_start,
+       first_end - 1, second_start, second_end - 1, lowest));
+endfunction
+
+// talker skips frames of the reference, one-frame packets; the gap is read from its history
+task automatic review_skip_frames(int unsigned s, int unsigned frames,
+                                  output logic [IndexW-1:0] start, output logic [IndexW-1:0] stop);
+  logic [IndexW-1:0] from;
+  bit found;
+  from = talker_next[s] - IndexW'(2 * talker_cfg[s].frames);
+  for (int unsigned k = 0; k < frames; k++) errors_fault(s, FaultSkip, 0);
+  errors_wait_packets(s, 1);
+  found = 1'b0;
+  for (logic [IndexW-1:0] index = from; $signed(index - talker_next[s]) < 0 && !found; index++) begin
+    if (!history_has(s, index)) begin
+      start = index;
+      found = 1'b1;
+    end
+  end
+  stop = start + IndexW'(frames);
+  check(found && history_has(s, start - 1) && history_has(s, stop) && !history_has(s, stop - 1),
+        $sformatf("the talker's skip of %0d frames from index %0d is not one gap", frames, start));
+endtask
+
+localparam int unsigned ReviewGapFrames = 6;
+localparam int unsigned ReviewGapDistances[5] = '{1, 6, 12, 23, 47};
+
+// double_gap: a second gap at several distances inside the first gap's ramp
+task automatic test_double_gap();
+  logic [IndexW-1:0] first_start[5];
+  logic [IndexW-1:0] first_end[5];
+  logic [IndexW-1:0] second_start[5];
+  logic [IndexW-1:0] second_end[5];
+  logic [IndexW-1:0] skipped;
+  watchdog_cycles = 64'd12_000_000;
+  stream_cfg[0] = stream_on(4, Rate48k, 0, 192, 48, 6, 1_000_000);
+  talker_cfg[0] = talker_default(PayloadCode, 1, 32'(rng.next()));
+  port_mode[0]  = PortUnchecked;
+  for (int unsigned s = 1; s < NumStreams; s++) port_mode[s] = PortSilent;
+  errors_model.reset();
+  errors_bringup(0);
+  errors_feed_start();
+  start_talkers(1'b0);
+  wait_us(2500.0);
+  errors_expect_ingress("start-up");
+  errors_clear_all();
+  foreach (ReviewGapDistances[g]) begin
+    review_skip_frames(0, ReviewGapFrames, first_start[g], first_end[g]);
+    errors_wait_packets(0, ReviewGapDistances[g] - 1);
+    review_skip_frames(0, ReviewGapFrames, second_start[g], second_end[g]);
+    check(second_start[g] - first_end[g] == ReviewGapDistances[g], $sformatf(
+          "double_gap: the second gap starts %0d frames after the first, expected %0d",
+          second_start[g] - first_end[g], ReviewGapDistances[g]));
+    errors_wait_packets(0, 150);
+  end
+  wait_us(2000.0);
+  check(errors_model.missing_count[0] == 2 * $size(ReviewGapDistances), $sformatf(
+        "model counted %0d gaps, expected %0d", errors_model.missing_count[0],
+        2 * $size(ReviewGapDistances)));
+  errors_expect_ingress("after the gaps");
+  foreach (ReviewGapDistances[g]) begin
+    review_check_gaps(0, first_start[g], first_end[g], second_start[g], second_end[g], $sformatf(
+                      "double_gap %0d frames apart", ReviewGapDistances[g]));
+  end
+  stop_talkers();
+endtask
+
 task automatic tests_review_run(input string name, output bit found);
   found = 1'b1;
   case (name)
+    "commit_overlap": test_commit_overlap();
+    "commit_overlap_orders": test_commit_overlap_orders();
+    "commit_random": test_commit_random();
+    "double_gap": test_double_gap();
     default: found = 1'b0;
   endcase
 endtask
