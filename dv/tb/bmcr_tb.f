@@ -2,4 +2,5 @@
 dv/model/bmcr_resampler_model_pkg.sv
 dv/model/bmcr_model_pkg.sv
 dv/tb/bmcr_tb_pkg.sv
+dv/tb/bmcr_tb_monitors.sv
 dv/tb/bmcr_tb.sv

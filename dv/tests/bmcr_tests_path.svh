@@ -151,8 +151,18 @@ task automatic test_full_load();
   fork
     fill_watch(50.0);
   join_none
-  run_path(1'b1, 250);
+  start_talkers(1'b1);
+  wait_checked(RampFrames + 8);
+  expect_clean("after start-up");
+  clear_events();
+  bmcr_budget_pkg::start();
+  wait_checked(250);
+  bmcr_budget_pkg::stop();
+  expect_clean("at the end");
+  expect_played(250);
+  stop_talkers();
   fill_report();
+  review_budget_report();
 endtask
 
 task automatic test_mixed_rates();

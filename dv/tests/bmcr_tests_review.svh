@@ -535,6 +535,31 @@ task automatic test_double_gap();
   stop_talkers();
 endtask
 
+// jitter-buffer port budget over the periods counted since bmcr_budget_pkg::start()
+function automatic void review_budget_report();
+  real periods;
+  check(bmcr_budget_pkg::jb_probes == 1 && bmcr_budget_pkg::tap_probes == 1 &&
+            bmcr_budget_pkg::edge_probes == 1 && bmcr_budget_pkg::counters == 1, $sformatf(
+        "port budget: %0d jitter-buffer RAMs, %0d resamplers, %0d time bases, %0d counters bound",
+        bmcr_budget_pkg::jb_probes, bmcr_budget_pkg::tap_probes, bmcr_budget_pkg::edge_probes,
+        bmcr_budget_pkg::counters));
+  check(bmcr_budget_pkg::periods >= 100, $sformatf(
+        "port budget: %0d word-clock periods counted", bmcr_budget_pkg::periods));
+  periods = bmcr_budget_pkg::periods > 0 ? real'(bmcr_budget_pkg::periods) : 1.0;
+  note($sformatf(
+       "figure jb_port_busy worst %0d mean %0.1f cycles a period (budget %0d) over %0d periods",
+       bmcr_budget_pkg::worst_busy, real'(bmcr_budget_pkg::total_busy) / periods,
+       bmcr_budget_pkg::PortBusyBudget, bmcr_budget_pkg::periods));
+  note($sformatf(
+       "figure resampler_taps worst %0d mean %0.1f taps a period (budget %0d), issue cycles worst %0d mean %0.1f, lost taps worst %0d",
+       bmcr_budget_pkg::worst_taps, real'(bmcr_budget_pkg::total_taps) / periods,
+       bmcr_budget_pkg::TapBudget, bmcr_budget_pkg::worst_issues,
+       real'(bmcr_budget_pkg::total_issues) / periods, bmcr_budget_pkg::worst_lost));
+  check(bmcr_budget_pkg::over_budget == 0, $sformatf(
+        "port budget: %0d periods over %0d busy cycles or %0d taps", bmcr_budget_pkg::over_budget,
+        bmcr_budget_pkg::PortBusyBudget, bmcr_budget_pkg::TapBudget));
+endfunction
+
 task automatic tests_review_run(input string name, output bit found);
   found = 1'b1;
   case (name)
