@@ -535,6 +535,233 @@ task automatic test_double_gap();
   stop_talkers();
 endtask
 
+bmcr_codec_frame review_last_checked[NumStreams];
+
+// The word-clock edge after a regular rise moves by shift bit clocks, earlier or later, while
+// the edges after it stay on the synthesizer's grid. The codec checks of the given ports stop at
+// the regular rise, after the frame before it has been checked.
+task automatic review_move_edge(int shift, logic [NumStreams-1:0] ports,
+                                output logic [LocalTimeW-1:0] regular_edge,
+                                output logic [LocalTimeW-1:0] moved_edge);
+  longint unsigned rise;
+  longint unsigned target;
+  @(posedge wclk);
+  regular_edge = wclk_rise_times[$];
+  rise = bclk_falls;
+  target = rise + longint'(BitsPerPeriod) + longint'(shift);
+  repeat (4) @(negedge bclk);
+  for (int unsigned p = 0; p < NumStreams; p++) begin
+    if (!ports[p]) continue;
+    port_mode[p] = PortUnchecked;
+    review_last_checked[p] = codec_log[p][$];
+  end
+  if (shift < 0) begin
+    while (bclk_falls < target) @(negedge bclk);
+    force wclk = 1'b1;
+    moved_edge = local_at_now();
+    wclk_rise_times.push_back(moved_edge);
+
+    // the synthesizer's own rise finds the pin already high
+    while (bclk_falls < rise + BitsPerPeriod) @(negedge bclk);
+    void'(wclk_rise_times.pop_back());
+    release wclk;
+  end else begin
+    while (bclk_falls < rise + BitsPerPeriod - 100) @(negedge bclk);
+    force wclk = 1'b0;
+    while (bclk_falls < rise + BitsPerPeriod) @(negedge bclk);
+    void'(wclk_rise_times.pop_back());
+    while (bclk_falls < target) @(negedge bclk);
+    force wclk = 1'b1;
+    moved_edge = local_at_now();
+    wclk_rise_times.push_back(moved_edge);
+    @(negedge bclk);
+    release wclk;
+  end
+endtask
+
+// Reference port p after a moved edge: frames up to the next regular edge may be lost (silent)
+// or play the next indices early; from that edge on, every frame plays the index due at its
+// departure. Returns whether a full frame was lost, and restarts the integrity check.
+function automatic bit review_after_edge_reference(int unsigned p, logic [IndexW-1:0] next_index,
+                                                   logic [LocalTimeW-1:0] regular_edge,
+                                                   logic [LocalTimeW-1:0] next_edge,
+                                                   string what);
+  bmcr_codec_frame frame;
+  logic [IndexW-1:0] index;
+  logic [IndexW-1:0] expected;
+  real error_ns;
+  real worst;
+  int unsigned after;
+  bit lost;
+  bit lost_next;
+  bit full;
+  lost = 1'b0;
+  lost_next = 1'b0;
+  after = 0;
+  worst = 0.0;
+  expected = next_index + 2;
+  for (int unsigned j = 0; j < codec_log[p].size(); j++) begin
+    frame = codec_log[p][j];
+    if (local_diff_ns(frame.start, regular_edge) < 0.0) continue;
+    if (local_diff_ns(frame.start, next_edge) < 0.0) begin
+      if (frame.bits < SlotBits * stream_cfg[p].channels) continue;
+      if (errors_frame_silent(frame)) begin
+        lost = 1'b1;
+        note($sformatf("%s: port %0d frame %0d of %0d bits is silent", what, p, frame.number,
+                       frame.bits));
+        continue;
+      end
+      index = integ_full_index(p, frame.sample(0) [15:0]);
+      full  = 1'b1;
+      for (int unsigned c = 0; c < stream_cfg[p].channels; c++)
+        full &= frame.sample(c) == sample_code(p, c, index);
+      check(full && (index == next_index || index == next_index + 1), $sformatf(
+            "%s: port %0d frame %0d before the next edge plays 0x%06h, expected index %0d or %0d",
+            what, p, frame.number, frame.sample(0), next_index, next_index + 1));
+      note($sformatf("%s: port %0d frame %0d of %0d bits plays index %0d", what, p, frame.number,
+                     frame.bits, index));
+      continue;
+    end
+    check(frame.bits == frame_bits(stream_cfg[p].rate), $sformatf(
+          "%s: port %0d frame %0d after the next edge has %0d bits", what, p, frame.number,
+          frame.bits));
+
+    // one group may still be lost at the next edge, if none was lost before it
+    if (errors_frame_silent(frame) && !lost && after < frames_per_group(stream_cfg[p].rate)) begin
+      note($sformatf("%s: port %0d frame %0d at the next edge is silent", what, p, frame.number));
+      lost_next = 1'b1;
+      expected++;
+      after++;
+      continue;
+    end
+    for (int unsigned c = 0; c < stream_cfg[p].channels; c++) begin
+      check(frame.sample(c) == sample_code(p, c, expected), $sformatf(
+            "%s: port %0d frame %0d slot %0d plays 0x%06h, expected index %0d (0x%06h)", what, p,
+            frame.number, c, frame.sample(c), expected, sample_code(p, c, expected)));
+    end
+    error_ns = departure_error_ns(p, frame, expected);
+    if (timing_abs(error_ns) > worst) worst = timing_abs(error_ns);
+    check(timing_abs(error_ns) <= TimingDepartureLimitNs, $sformatf(
+          "%s: port %0d index %0d leaves %0.1f ns from its due time, limit %0.0f ns", what, p,
+          expected, error_ns, TimingDepartureLimitNs));
+    expected++;
+    after++;
+  end
+  check(after >= 20, $sformatf("%s: port %0d has %0d frames after the next edge", what, p, after));
+  note($sformatf("%s: port %0d, %0d frames after the next edge, worst departure %0.1f ns", what,
+                 p, after, worst));
+  integ_next[p] = expected;
+  port_mode[p] = PortIntegrity;
+  return lost || lost_next;
+endfunction
+
+// Resampled port p: from the next regular edge on, the read position follows on from the last
+// checked frame by one ratio per frame period, as if no edge had moved.
+function automatic bit review_after_edge_resampled(int unsigned p, bmcr_codec_frame last_checked,
+                                                   logic [LocalTimeW-1:0] regular_edge,
+                                                   logic [LocalTimeW-1:0] next_edge,
+                                                   string what);
+  bmcr_codec_frame frame;
+  real frame_ns;
+  int unsigned periods;
+  int unsigned after;
+  bit lost;
+  bit tracking;
+  lost = 1'b0;
+  after = 0;
+  tracking = 1'b0;
+  frame_ns = 1.0e9 / real'(rate_hz(stream_cfg[p].rate));
+  for (int unsigned j = 0; j < codec_log[p].size(); j++) begin
+    frame = codec_log[p][j];
+    if (local_diff_ns(frame.start, regular_edge) < 0.0) continue;
+    if (local_diff_ns(frame.start, next_edge) < 0.0) begin
+      if (frame.bits >= SlotBits * stream_cfg[p].channels && errors_frame_silent(frame)) lost = 1'b1;
+      continue;
+    end
+    if (!tracking && !lost && errors_frame_silent(frame) &&
+        local_diff_ns(frame.start, next_edge) < real'(BitsPerPeriod) * bclk_period_ns()) begin
+      lost = 1'b1;
+      continue;
+    end
+    if (!tracking) begin
+      periods = $rtoi(local_diff_ns(frame.start, last_checked.start) / frame_ns + 0.5);
+      model_position[p] = model_position[p] +
+          PosW'(longint'(periods - 1) * ((longint'(1) << PosFracW) + model_step[p]));
+      tracking = 1'b1;
+      note($sformatf("%s: port %0d frame %0d, %0d frame periods after the last checked one",
+                     what, p, frame.number, periods));
+    end
+    check(model_track(p, frame), $sformatf(
+          "%s: port %0d frame %0d: no read position near x = %0d + 0x%08h matches", what, p,
+          frame.number, model_position[p][PosW-1:PosFracW], model_position[p][PosFracW-1:0]));
+    after++;
+  end
+  check(after >= 20, $sformatf("%s: port %0d has %0d frames after the next edge", what, p, after));
+  port_mode[p] = PortModel;
+  return lost;
+endfunction
+
+localparam int unsigned ReviewEdgeRounds = 2;
+
+// wclk_short, wclk_long: one word-clock edge early or late on a locked reference and a
+// resampled stream
+task automatic review_wclk_test(int shift, string what);
+  logic [LocalTimeW-1:0] regular_edge;
+  logic [LocalTimeW-1:0] moved_edge;
+  logic [LocalTimeW-1:0] next_edge;
+  logic [IndexW-1:0] next_index;
+  bmcr_codec_frame last_checked;
+  logic [31:0] data;
+  bit lost[NumStreams];
+  real took_us;
+  string name;
+  watchdog_cycles = 64'd24_000_000;
+  timing_defaults();
+  timing_reference(0, 8, 0, 192, 48, 400_000);
+  timing_resampled(1, 8, 3072, PayloadRandom, -30.0);
+  timing_silent_rest();
+  bringup(0);
+  start_talkers(1'b0);
+  timing_watch_start();
+  timing_wait_lock(timing_enable_at, TimingLockLimitUs, what, took_us);
+  wait_us(1000.0);
+  for (int unsigned round = 0; round < ReviewEdgeRounds; round++) begin
+    name = $sformatf("%s round %0d", what, round);
+    timing_window_open(0);
+    wait_us(1000.0);
+    void'(timing_window_close(0, $sformatf("%s, before the edge", name)));
+    check(integ_aligned[0] && model_aligned[1] && integ_failures[0] == 0 &&
+              model_failures[1] == 0, $sformatf("%s: the ports are not checked before the edge",
+                                                name));
+    for (int unsigned s = 0; s < 2; s++) apb_write(stream_reg(s, RegEvents), EventsAll);
+    review_move_edge(shift, 4'b0011, regular_edge, moved_edge);
+    next_index = integ_next[0];
+    last_checked = review_last_checked[1];
+    note($sformatf("%s: edge moved by %0d bit clocks, %0.1f ns after the regular one", name, shift,
+                   local_diff_ns(moved_edge, regular_edge)));
+    wait_us(1000.0);
+    next_edge = errors_wclk_after(moved_edge, 1);
+    lost[0] = review_after_edge_reference(0, next_index, regular_edge, next_edge, name);
+    lost[1] = review_after_edge_resampled(1, last_checked, regular_edge, next_edge, name);
+
+    // a lost group reports PORT_UNDERRUN and GROUP_MISSED, a played one neither
+    for (int unsigned s = 0; s < 2; s++) begin
+      apb_read(stream_reg(s, RegEvents), data);
+      note($sformatf("%s: stream %0d lost a group %0b, EVENTS 0x%03h", name, s, lost[s], data));
+      check(data[EvGroupMissed] == lost[s] && data[EvPortUnderrun] == lost[s], $sformatf(
+            "%s: stream %0d EVENTS 0x%03h, GROUP_MISSED and PORT_UNDERRUN expected %0b", name, s,
+            data, lost[s]));
+      check(data[2:0] == 3'b000 && !data[EvUnderrun], $sformatf(
+            "%s: stream %0d EVENTS 0x%03h, an ingress or playout event", name, s, data));
+    end
+    check(timing_locked, $sformatf("%s: STATUS.SERVO_LOCK dropped after the edge", name));
+    wait_us(3000.0);
+  end
+  expect_played(100);
+  timing_watch_run = 1'b0;
+  stop_talkers();
+endtask
+
 // jitter-buffer port budget over the periods counted since bmcr_budget_pkg::start()
 function automatic void review_budget_report();
   real periods;
@@ -567,6 +794,8 @@ task automatic tests_review_run(input string name, output bit found);
     "commit_overlap_orders": test_commit_overlap_orders();
     "commit_random": test_commit_random();
     "double_gap": test_double_gap();
+    "wclk_short": review_wclk_test(-112, "wclk_short");
+    "wclk_long": review_wclk_test(88, "wclk_long");
     default: found = 1'b0;
   endcase
 endtask
