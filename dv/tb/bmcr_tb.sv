@@ -1230,6 +1230,11 @@ module bmcr_tb;
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "no +TEST=<name>");
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     rng = new(64'(seed));
+
+    // both resets fall after time zero, so that a random start state sees their edges
+    rst_n = 1'b1;
+    bclk_rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     bclk_rst_n = 1'b0;
     apb_req = '0;
