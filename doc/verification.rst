@@ -46,7 +46,7 @@ Tests
    * - ``resample_ratio1``
      - a reference and three resampled streams, outputs against the model, ratio near one
    * - ``full_load``
-     - 64 channels at 48 kHz with clustered packet bursts and AXI backpressure, no lost group or port underrun
+     - 64 channels at 48 kHz with clustered packet bursts and AXI backpressure, no lost group or port underrun, the jitter-buffer port budget in every word-clock period
    * - ``mixed_rates``
      - streams at 48, 96 and 192 kHz together
    * - ``late_packet``
@@ -89,12 +89,55 @@ Tests
      - change of reference at run time, in place and with the ramp when look-ahead is short, with small rings and short latency
    * - ``stale_at_ring_depth``, ``gap_at_ring_depth``, ``overrun_first_frame``, ``fill_register``, ``runtime_commit``, ``lost_group_skip``, ``reset_edges``
      - directed cases found by mutation testing: packet outcome at exactly one ring, no timestamp from a packet without a committed first frame, the ``FILL`` register, a run-time commit of a playing stream, the skip of a lost group, and the first word-clock edges after a core reset
+   * - ``commit_overlap``
+     - a stream is moved onto the words of a playing stream whose own commit is refused in the same ``COMMIT``: the refused stream stops with its ``REFUSAL`` and ``COMMIT_ERROR``, the moved stream plays its reference samples intact from its new words
+   * - ``commit_overlap_orders``
+     - the same for every ordered pair of streams, with each of the four field refusals, so that a moved stream checked before the refused one is itself refused for the overlap
+   * - ``commit_random``
+     - random enable commits and ``COMMIT`` writes of several streams with overlapping, misfitting and invalid configurations. After each, ``STATE.REFUSAL``, ``COMMIT_ERROR`` and the running streams match the model, and every running stream plays its own talker's samples (integrity on the reference, the resampler model elsewhere), so no two share a word
+   * - ``double_gap``
+     - a second gap 1, 6, 12, 23 and 47 frames after a first one: missing samples play as zero, the mute shift moves by one step a frame at most, the whole ramp precedes the first gap, and the level does not rise again before the second gap when the gaps are closer than the ramp
+   * - ``wclk_short``, ``wclk_long``
+     - one word-clock edge 112 bit clocks early or 88 late on a locked reference and a resampled stream: at most one group is lost and reported with ``PORT_UNDERRUN`` and ``GROUP_MISSED``, and from the next edge on every reference sample leaves within 100 ns of its due time and the resampled read position goes on by one ratio a frame
    * - ``unit_resampler*``
      - bit-exact outputs with random stalls, rounding and saturation, the table ends and mirror point at fraction zero, coefficient access timing, reset, and the precision figures below
    * - ``unit_servo_*``
      - bit-exact frequency words, responses against linear loop theory for 125 us and 1 ms measurement periods, lock, holdover, steps, realignment, clamps
    * - ``unit_rate_*``
      - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium
+
+Failing tests are listed with their reason in ``dv/tests/known_failures.txt``. They stay in the lists and do not fail ``make test``, which reports their number.
+
+Jitter-buffer port budget
+-------------------------
+
+Probes bound to the request of the jitter-buffer RAM, the resampler's tap read handshake and the time base's edge pulse count, for every word-clock period, the cycles in which the RAM port is busy, the taps that the resampler reads and the cycles in which it issues a tap. ``full_load`` counts over the 250 checked frames after start-up and fails if a period exceeds the budget of the unit specification. ``make test TEST=full_load`` on seed 1 gave these figures over 215 whole periods.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - worst period
+     - mean
+     - budget
+   * - busy cycles of the jitter-buffer port
+     - 3,664
+     - 3,152.3
+     - 4,224
+   * - taps read by the resampler
+     - 3,072
+     - 3,072.0
+     - 4,096
+   * - issue cycles of the resampler
+     - 3,459
+     - 3,122.2
+     - 4,096 plus one per lost tap
+   * - taps that lost the port
+     - 387
+     -
+     -
+
+The mean port load is exactly the 48 resampled outputs at 64 taps, the 64 received samples and the 16 bypass reads of a period. The worst period holds the writes of packet bursts that arrive together.
 
 Resampler precision
 -------------------
