@@ -137,7 +137,7 @@ Probes bound to the request of the jitter-buffer RAM, the resampler's tap read h
      -
      -
 
-The mean port load is exactly the 48 resampled outputs at 64 taps, the 64 received samples and the 16 bypass reads of a period. The worst period holds the writes of packet bursts that arrive together.
+The mean port load matches the 48 resampled outputs at 64 taps, the 64 received samples and the 16 bypass reads of a period to within a fraction of a cycle. The worst period holds the writes of packet bursts that arrive together.
 
 Resampler precision
 -------------------
