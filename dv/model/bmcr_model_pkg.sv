@@ -144,6 +144,7 @@ package bmcr_model_pkg;
     bit [63:0] due_ns;
     int unsigned frames_written;
     int unsigned gap_frames;
+    bit gap_merged;
     bit cut;
     bit timestamp_pushed;
     bit timestamp_dropped;
@@ -202,6 +203,8 @@ package bmcr_model_pkg;
     logic [SampleW-1:0] ring[bit [IndexW-1:0]][];
     logic [SampleW-1:0] history[bit [IndexW-1:0]][];
     bit [63:0] first_due[bit [IndexW-1:0]];
+
+    // gaps since the start, merged ones as one
     bit [IndexW-1:0] gap_history_start[$];
     bit [IndexW-1:0] gap_history_end[$];
 
@@ -809,6 +812,7 @@ package bmcr_model_pkg;
       stream_config_t cfg;
       int d;
       int unsigned frames;
+      bit ramp_passed;
       st = streams[stream];
       cfg = active_cfg[stream];
       result = '{
@@ -819,6 +823,7 @@ package bmcr_model_pkg;
           due_ns: '0,
           frames_written: 0,
           gap_frames: 0,
+          gap_merged: 0,
           cut: 0,
           timestamp_pushed: 0,
           timestamp_dropped: 0
@@ -875,17 +880,29 @@ package bmcr_model_pkg;
         result.action = PktDrop;
       end
 
+      // A gap merges into the recorded one until the playout, at tail + 31, has passed its end
+      // and ramp. A record that the playout has passed is forgotten.
+      ramp_passed = play.valid && st.gap_valid &&
+          index_diff(play.tail + HistoryTaps, st.gap_end + MuteShift) >= 0;
+      if (ramp_passed && result.action != PktGap) st.gap_valid = 0;
+
       // gap fill
       if (result.action == PktGap) begin
         logic [SampleW-1:0] zero_frame[];
         zero_frame = new[cfg.channels];
         foreach (zero_frame[c]) zero_frame[c] = '0;
         result.events[EventMissing] = 1;
-        st.gap_valid = 1;
-        st.gap_start = st.commit_index;
-        st.gap_end = first_index;
-        st.gap_history_start.push_back(st.commit_index);
-        st.gap_history_end.push_back(first_index);
+        if (st.gap_valid && (!ramp_passed || st.commit_index == st.gap_end)) begin
+          result.gap_merged = 1;
+          st.gap_end = first_index;
+          st.gap_history_end[st.gap_history_end.size()-1] = first_index;
+        end else begin
+          st.gap_valid = 1;
+          st.gap_start = st.commit_index;
+          st.gap_end = first_index;
+          st.gap_history_start.push_back(st.commit_index);
+          st.gap_history_end.push_back(first_index);
+        end
         while (st.commit_index != first_index) begin
           st.commit_frame(zero_frame);
           result.gap_frames++;
@@ -938,12 +955,13 @@ package bmcr_model_pkg;
 
     static function string describe(packet_result_t result);
       return $sformatf(
-          "rule %0d action %s events %03h written %0d gap %0d cut %0b ts %0b",
+          "rule %0d action %s events %03h written %0d gap %0d%s cut %0b ts %0b",
           result.rule,
           result.action.name(),
           result.events,
           result.frames_written,
           result.gap_frames,
+          result.gap_merged ? " merged" : "",
           result.cut,
           result.timestamp_pushed
       );

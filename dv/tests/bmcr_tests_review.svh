@@ -34,6 +34,12 @@ function automatic stream_cfg_t review_active(int unsigned s);
   cfg.fill_target = active.fill_target;
   cfg.packet_frames = active.packet_frames;
   cfg.latency_ns = active.latency_ns;
+
+  // the talker of a stopped stream goes on with the channels and rate it had
+  if (!cfg.enable) begin
+    cfg.channels = stream_cfg[s].channels;
+    cfg.rate = stream_cfg[s].rate;
+  end
   return cfg;
 endfunction
 
@@ -328,12 +334,13 @@ endfunction
 
 // One pair of gaps on the reference port: indices [first_start, first_end) and
 // [second_start, second_end) were never sent. Every missing sample plays as zero, the mute shift
-// moves by at most one step a frame, no ramp back to full level starts before the second gap
-// when the gaps are closer than the ramp, and full level comes back after the second gap.
+// moves by at most one step a frame, merged gaps play as one, and full level comes back after
+// the second gap.
 function automatic void review_check_gaps(int unsigned p, logic [IndexW-1:0] first_start,
                                           logic [IndexW-1:0] first_end,
                                           logic [IndexW-1:0] second_start,
-                                          logic [IndexW-1:0] second_end, string what);
+                                          logic [IndexW-1:0] second_end, bit expect_merged,
+                                          string what);
   bmcr_codec_frame frame;
   logic [IndexW-1:0] index;
   logic [IndexW-1:0] offset;
@@ -344,9 +351,9 @@ function automatic void review_check_gaps(int unsigned p, logic [IndexW-1:0] fir
   int last_j;
   int last_k;
   int lowest;
-  int distance;
   bit found;
   bit in_gap;
+  bit merged;
   real error_ns;
   int unsigned errors_before;
   string trace;
@@ -419,9 +426,17 @@ function automatic void review_check_gaps(int unsigned p, logic [IndexW-1:0] fir
     last_k = shift[j];
   end
 
-  // The look-ahead allows the whole ramp before the first gap. For gaps closer than the ramp,
-  // the level never rises from the start of that ramp to the second gap.
-  distance = int'(second_start - first_end);
+  // The look-ahead allows the whole ramp before the first gap. Gaps that the model merges play
+  // as one: silent from the first to the end of the second, with no rise of the level between.
+  merged = 1'b0;
+  foreach (errors_model.streams[p].gap_history_start[g]) begin
+    if (errors_model.streams[p].gap_history_start[g] == first_start &&
+        errors_model.streams[p].gap_history_end[g] == second_end)
+      merged = 1'b1;
+  end
+  check(merged == expect_merged, $sformatf(
+        "%s: the model %s the gaps, expected %s", what, merged ? "merges" : "keeps apart",
+        expect_merged ? "merged" : "apart"));
   lowest = int'(MuteShift);
   last_k = -1;
   foreach (shift[j]) begin
@@ -431,11 +446,14 @@ function automatic void review_check_gaps(int unsigned p, logic [IndexW-1:0] fir
             "%s: port %0d index %0d before the first gap at mute shift %0d", what, p,
             frame_index[j], shift[j]));
     end
-    if ($signed(frame_index[j] - first_end) >= 0 && $signed(frame_index[j] - second_start) < 0 &&
-        shift[j] < lowest)
-      lowest = shift[j];
-    if (distance < int'(ReviewRampSteps) &&
-        $signed(frame_index[j] - first_start) >= -int'(ReviewRampSteps) &&
+    if ($signed(frame_index[j] - first_end) >= 0 && $signed(frame_index[j] - second_start) < 0) begin
+      if (shift[j] < lowest) lowest = shift[j];
+      if (merged)
+        check(errors_frame_silent(codec_log[p][first_frame+j]), $sformatf(
+              "%s: port %0d index %0d between merged gaps plays 0x%06h, mute shift %0d", what, p,
+              frame_index[j], codec_log[p][first_frame+j].sample(0), shift[j]));
+    end
+    if (merged && $signed(frame_index[j] - first_start) >= -int'(ReviewRampSteps) &&
         $signed(frame_index[j] - second_start) < 0) begin
       check(last_k < 0 || shift[j] >= last_k, $sformatf(
             "%s: port %0d index %0d at mute shift %0d after %0d, the level rises before the second gap",
@@ -495,7 +513,9 @@ endtask
 localparam int unsigned ReviewGapFrames = 6;
 localparam int unsigned ReviewGapDistances[5] = '{1, 6, 12, 23, 47};
 
-// double_gap: a second gap at several distances inside the first gap's ramp
+// double_gap: a second gap at several distances inside the first gap's ramp. With 1 ms of
+// latency each second gap arrives long before the playout has passed the first one's ramp, so
+// every pair merges.
 task automatic test_double_gap();
   logic [IndexW-1:0] first_start[5];
   logic [IndexW-1:0] first_end[5];
@@ -529,8 +549,8 @@ task automatic test_double_gap();
         2 * $size(ReviewGapDistances)));
   errors_expect_ingress("after the gaps");
   foreach (ReviewGapDistances[g]) begin
-    review_check_gaps(0, first_start[g], first_end[g], second_start[g], second_end[g], $sformatf(
-                      "double_gap %0d frames apart", ReviewGapDistances[g]));
+    review_check_gaps(0, first_start[g], first_end[g], second_start[g], second_end[g], 1'b1,
+                      $sformatf("double_gap %0d frames apart", ReviewGapDistances[g]));
   end
   stop_talkers();
 endtask
