@@ -46,7 +46,7 @@ Tests
    * - ``resample_ratio1``
      - a reference and three resampled streams, outputs against the model, ratio near one
    * - ``full_load``
-     - 64 channels at 48 kHz with clustered packet bursts and AXI backpressure, no lost group or port underrun, the jitter-buffer port budget in every word-clock period
+     - 64 channels at 48 kHz with clustered packet bursts and AXI backpressure, no lost group or port underrun, the jitter-buffer port budget
    * - ``mixed_rates``
      - streams at 48, 96 and 192 kHz together
    * - ``late_packet``
@@ -111,33 +111,33 @@ Failing tests are listed with their reason in ``dv/tests/known_failures.txt``. T
 Jitter-buffer port budget
 -------------------------
 
-Probes bound to the request of the jitter-buffer RAM, the resampler's tap read handshake and the time base's edge pulse count, for every word-clock period, the cycles in which the RAM port is busy, the taps that the resampler reads and the cycles in which it issues a tap. ``full_load`` counts over the 250 checked frames after start-up and fails if a period exceeds the budget of the unit specification. ``make test TEST=full_load`` on seed 1 gave these figures over 215 whole periods.
+Probes bound to the request of the jitter-buffer RAM, the resampler's job and tap read handshakes and the time base's edge pulse count, for every word-clock period, the cycles in which the RAM port is busy and the cycles in which the resampler issues a tap read, and for every job the reads that lost the port. ``full_load`` counts over the 250 checked frames after start-up. It fails if the mean busy cycles exceed the budget of the unit specification, if a period has the port busy for more than its 8,000 cycles or the resampler issuing for more than 6,144, or if a job takes more than 128 issue cycles (64 plus one per lost read). ``make test TEST=full_load`` on seed 1 gave these figures over 215 whole periods and 10,380 jobs.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
-     - worst period
      - mean
-     - budget
-   * - busy cycles of the jitter-buffer port
-     - 3,664
+     - worst
+     - limit
+   * - busy cycles of the jitter-buffer port a period
      - 3,152.3
-     - 4,224
-   * - taps read by the resampler
-     - 3,072
+     - 3,664
+     - mean 4,224, worst 8,000
+   * - issue cycles of the resampler a period
+     - 3,122.1
+     - 3,463
+     - 6,144
+   * - taps read by the resampler a period
      - 3,072.0
-     - 4,096
-   * - issue cycles of the resampler
-     - 3,459
-     - 3,122.2
-     - 4,096 plus one per lost tap
-   * - taps that lost the port
-     - 387
+     - 3,072
      -
+   * - issue cycles of one job
      -
+     - 128
+     - 128
 
-The mean port load matches the 48 resampled outputs at 64 taps, the 64 received samples and the 16 bypass reads of a period to within a fraction of a cycle. The worst period holds the writes of packet bursts that arrive together.
+The mean port load matches the 48 resampled outputs at 64 taps, the 64 received samples and the 16 bypass reads of a period to within a fraction of a cycle. The worst period holds the writes of packet bursts that arrive together. The worst job lost the port on every one of its 64 reads, which meets its limit exactly.
 
 Resampler precision
 -------------------

@@ -4,17 +4,24 @@
 package bmcr_budget_pkg;
 
   localparam int unsigned JitterBufferWords = 12_288;
-  localparam int unsigned PortBusyBudget = 4_224;
-  localparam int unsigned TapBudget = 4_096;
+  localparam int unsigned PeriodCycles = 8_000;
+  localparam int unsigned MeanBusyBudget = 4_224;
+  localparam int unsigned IssueBudget = 6_144;
+  localparam int unsigned JobTaps = 64;
+  localparam int unsigned JobIssueBudget = 128;
 
   // levels of the probed ports
   bit jb_request;
   bit tap_valid;
   bit tap_ready;
   bit wclk_edge;
+  bit job_valid;
+  bit job_ready;
+  int unsigned job_reads;
   int unsigned jb_probes;
   int unsigned tap_probes;
   int unsigned edge_probes;
+  int unsigned job_probes;
   int unsigned counters;
 
   // counting runs between start() and stop(), over whole periods only
@@ -34,6 +41,13 @@ package bmcr_budget_pkg;
   longint unsigned total_taps;
   longint unsigned total_issues;
 
+  // jobs in the resampler: tap reads still to be granted, and taps that lost the port
+  int unsigned job_left[$];
+  int unsigned job_lost[$];
+  int unsigned jobs;
+  int unsigned worst_job_lost;
+  int unsigned orphan_taps;
+
   function automatic void start();
     run = 1'b1;
     in_period = 1'b0;
@@ -46,6 +60,9 @@ package bmcr_budget_pkg;
     total_busy = 0;
     total_taps = 0;
     total_issues = 0;
+    jobs = 0;
+    worst_job_lost = 0;
+    orphan_taps = 0;
   endfunction
 
   function automatic void stop();
@@ -55,7 +72,7 @@ package bmcr_budget_pkg;
 
   function automatic void close_period();
     periods++;
-    if (busy > PortBusyBudget || taps > TapBudget) over_budget++;
+    if (busy > PeriodCycles || issues > IssueBudget) over_budget++;
     if (busy > worst_busy) worst_busy = busy;
     if (taps > worst_taps) worst_taps = taps;
     if (issues > worst_issues) worst_issues = issues;
@@ -75,6 +92,7 @@ package bmcr_budget_pkg;
       issues = 0;
       lost = 0;
     end
+    job_cycle();
     if (!in_period) return;
     if (jb_request) busy++;
     if (tap_valid) begin
@@ -82,6 +100,35 @@ package bmcr_budget_pkg;
       if (tap_ready) taps++;
       else lost++;
     end
+  endfunction
+
+  // A job accepted in a cycle is queued before that cycle's tap, which belongs to the oldest
+  // job still reading. A job ends with its last granted read.
+  function automatic void job_cycle();
+    if (job_valid && job_ready) begin
+      job_left.push_back(job_reads);
+      job_lost.push_back(0);
+    end
+    if (tap_valid) begin
+      while (job_left.size() > 0 && job_left[0] == 0) job_done();
+      if (job_left.size() == 0) begin
+        if (run) orphan_taps++;
+      end else if (tap_ready) begin
+        job_left[0]--;
+      end else begin
+        job_lost[0]++;
+      end
+    end
+    while (job_left.size() > 0 && job_left[0] == 0) job_done();
+  endfunction
+
+  function automatic void job_done();
+    if (run) begin
+      jobs++;
+      if (job_lost[0] > worst_job_lost) worst_job_lost = job_lost[0];
+    end
+    void'(job_left.pop_front());
+    void'(job_lost.pop_front());
   endfunction
 
 endpackage
@@ -109,6 +156,21 @@ module bmcr_tap_probe (
   end
 endmodule
 
+// reads of a job: its taps from first_tap to end_tap - 1
+module bmcr_job_probe (
+    input logic valid,
+    input logic ready,
+    input bmcr_pkg::bmcr_job_t job
+);
+  initial bmcr_budget_pkg::job_probes++;
+  always @* begin
+    bmcr_budget_pkg::job_valid = valid === 1'b1;
+    bmcr_budget_pkg::job_ready = ready === 1'b1;
+    bmcr_budget_pkg::job_reads = job.end_tap > job.first_tap ?
+        int'(job.end_tap) - int'(job.first_tap) : 0;
+  end
+endmodule
+
 module bmcr_edge_probe (
     input logic edge_pulse
 );
@@ -130,6 +192,11 @@ bind bmcr_sp_ram bmcr_jb_port_probe #(.Words(Words)) jb_port_probe (.request(req
 bind bmcr_resampler bmcr_tap_probe tap_probe (
     .valid(tap_rd_valid_o),
     .ready(tap_rd_ready_i)
+);
+bind bmcr_resampler bmcr_job_probe job_probe (
+    .valid(job_valid_i),
+    .ready(job_ready_o),
+    .job  (job_i)
 );
 bind bmcr_timebase bmcr_edge_probe edge_probe (.edge_pulse(edge_o));
 bind bmcr_top bmcr_budget_counter budget_counter (

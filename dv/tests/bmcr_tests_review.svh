@@ -17,7 +17,8 @@ function automatic void review_port_restart(int unsigned p, port_mode_e mode);
   model_failures[p] = 0;
   model_frames[p] = 0;
   model_before[p].delete();
-  if (talker_started[p]) talker_cfg[p].first_index = talker_newest[p] - 200;
+  if (talkers_run && talker_cfg[p].enable && talker_started[p])
+    talker_cfg[p].first_index = talker_newest[p] - 200;
   port_mode[p] = mode;
 endfunction
 
@@ -43,8 +44,10 @@ function automatic stream_cfg_t review_active(int unsigned s);
   return cfg;
 endfunction
 
-// After a commit: STATE.REFUSAL, COMMIT_ERROR and whether the stream runs, against the model.
-// COMMIT_ERROR is cleared afterwards.
+// After a commit: STATE.REFUSAL, COMMIT_ERROR and, once the playout has passed a group
+// boundary, whether the stream runs, against the model. COMMIT_ERROR is cleared afterwards.
+localparam real ReviewStateSettleUs = 70.0;
+
 task automatic review_expect_commit(string what);
   logic [31:0] data;
   bit running;
@@ -52,19 +55,26 @@ task automatic review_expect_commit(string what);
   check(errors_model.partitions_disjoint(), $sformatf(
         "%s: the model leaves two enabled partitions sharing a word", what));
   for (int unsigned s = 0; s < NumStreams; s++) begin
-    running = errors_model.ctrl_enable && errors_model.active_cfg[s].enable;
     apb_read(stream_reg(s, RegState), data);
     check(data[10:8] == 3'(errors_model.refusal[s]), $sformatf(
           "%s: stream %0d STATE.REFUSAL %0d, expected %0d", what, s, data[10:8],
           errors_model.refusal[s]));
-    check((data[2:0] != 3'(StDisabled)) == running, $sformatf(
-          "%s: stream %0d STATE %0d, expected %s", what, s, data[2:0],
-          running ? "enabled" : "disabled"));
     apb_read(stream_reg(s, RegEvents), data);
     check(data[EvCommitError] == errors_model.events[s][bmcr_model_pkg::EventCommitError],
           $sformatf("%s: stream %0d COMMIT_ERROR %0b, expected %0b", what, s, data[EvCommitError],
                     errors_model.events[s][bmcr_model_pkg::EventCommitError]));
     errors_write(stream_reg(s, RegEvents), 32'(1) << EvCommitError);
+  end
+  wait_us(ReviewStateSettleUs);
+  for (int unsigned s = 0; s < NumStreams; s++) begin
+    running = errors_model.ctrl_enable && errors_model.active_cfg[s].enable;
+    apb_read(stream_reg(s, RegState), data);
+    check((data[2:0] != 3'(StDisabled)) == running, $sformatf(
+          "%s: stream %0d STATE %0d %0.0f us after the commit, expected %s", what, s, data[2:0],
+          ReviewStateSettleUs, running ? "enabled" : "disabled"));
+    check(data[10:8] == 3'(errors_model.refusal[s]), $sformatf(
+          "%s: stream %0d STATE.REFUSAL %0d later, expected %0d", what, s, data[10:8],
+          errors_model.refusal[s]));
   end
 endtask
 
@@ -98,14 +108,51 @@ task automatic review_shadow(int unsigned s, stream_cfg_t cfg, bit rate_three);
   end
 endtask
 
+// local time after which a packet's first beat follows the restarts of the last commit write
+logic [LocalTimeW-1:0] review_restart_time;
+
+task automatic review_mark_commit();
+  review_restart_time = local_at_now() +
+      LocalTimeW'(bmcr_model_pkg::CommitCheckCycles) * time_increment;
+endtask
+
+// A restarted stream starts from the first packet whose first beat follows its restart. Its
+// ring holds nothing below that index, so the talker history below it is forgotten and the
+// resampler model reads zero there as the playout does.
+task automatic review_forget_before_start(int unsigned s);
+  logic [IndexW-1:0] first;
+  bmcr_packet packet;
+  realtime deadline;
+  bit found;
+  found = 1'b0;
+  deadline = $realtime + 2000.0 * 1000.0 * SimPerLocalNs;
+  while (!found && $realtime < deadline) begin
+    for (int i = axis_sent.size() - 1; i >= 0; i--) begin
+      packet = axis_sent[i];
+      if (local_diff_ns(packet.first_beat_time, review_restart_time) < 0.0) break;
+      if (packet.stream == s && packet.tuser_stream == StreamW'(s) && packet.beats.size() > 0) begin
+        first = packet.first_index;
+        found = 1'b1;
+      end
+    end
+    if (!found) wait_us(20.0);
+  end
+  check(found, $sformatf("stream %0d: no packet after its restart", s));
+  if (!found) return;
+  for (int unsigned k = 1; k <= HistoryDepth / 2; k++) begin
+    history_valid[s][(first-IndexW'(k))%HistoryDepth] = 1'b0;
+  end
+endtask
+
 // ports of stopped streams must be silent once their ports are disabled
 task automatic review_ports_follow(logic [NumStreams-1:0] restarted, int unsigned reference);
-  wait_us(120.0);
+  wait_us(50.0);
   for (int unsigned p = 0; p < NumStreams; p++) begin
     stream_cfg[p] = review_active(p);
     if (!stream_cfg[p].enable) begin
       port_mode[p] = PortSilent;
     end else if (restarted[p]) begin
+      if (p != reference) review_forget_before_start(p);
       review_port_restart(p, p == reference ? PortIntegrity : PortModel);
       port_ramp_check[p] = 1'b0;
     end
@@ -149,6 +196,7 @@ task automatic review_overlap_pair(int unsigned a, int unsigned b, int unsigned 
   errors_shadow(b, moved);
   review_shadow(a, refused, reason == bmcr_model_pkg::RefusalRate);
   errors_write(RegCommit, (32'(1) << a) | (32'(1) << b));
+  review_mark_commit();
   review_expect_commit($sformatf("%s: move", what));
   check(errors_model.refusal[a] == reason, $sformatf(
         "%s: the model gives stream %0d refusal %0d, expected %0d", what, a,
@@ -248,12 +296,13 @@ task automatic test_commit_random();
   end
   for (int unsigned s = 0; s < NumStreams; s++) talker_cfg[s].payload = PayloadCode;
   errors_model.reset();
+  review_mark_commit();
   bringup(0);
   errors_model_bringup(0);
   reference = 0;
   review_expect_commit("bring-up");
-  review_ports_follow(4'hF, reference);
   start_talkers(1'b0);
+  review_ports_follow(4'hF, reference);
   for (int unsigned step = 0; step < steps; step++) begin
     named = '0;
     if (step % 4 == 3) begin
@@ -267,6 +316,7 @@ task automatic test_commit_random();
       end
       reference = rng.below(NumStreams);
       errors_write(RegCtrl, {26'd0, 2'(reference), 4'd1});
+      review_mark_commit();
       named = 4'hF;
       note($sformatf("commit_random step %0d: enable commit, reference %0d", step, reference));
     end else begin
@@ -278,6 +328,7 @@ task automatic test_commit_random();
         review_shadow(s, cfg, rate_three);
       end
       errors_write(RegCommit, 32'(named));
+      review_mark_commit();
       note($sformatf("commit_random step %0d: COMMIT 0x%01h", step, named));
     end
     review_expect_commit($sformatf("step %0d", step));
@@ -785,26 +836,44 @@ endtask
 // jitter-buffer port budget over the periods counted since bmcr_budget_pkg::start()
 function automatic void review_budget_report();
   real periods;
+  real mean_busy;
   check(bmcr_budget_pkg::jb_probes == 1 && bmcr_budget_pkg::tap_probes == 1 &&
-            bmcr_budget_pkg::edge_probes == 1 && bmcr_budget_pkg::counters == 1, $sformatf(
-        "port budget: %0d jitter-buffer RAMs, %0d resamplers, %0d time bases, %0d counters bound",
-        bmcr_budget_pkg::jb_probes, bmcr_budget_pkg::tap_probes, bmcr_budget_pkg::edge_probes,
-        bmcr_budget_pkg::counters));
-  check(bmcr_budget_pkg::periods >= 100, $sformatf(
-        "port budget: %0d word-clock periods counted", bmcr_budget_pkg::periods));
+            bmcr_budget_pkg::job_probes == 1 && bmcr_budget_pkg::edge_probes == 1 &&
+            bmcr_budget_pkg::counters == 1, $sformatf(
+        "port budget: %0d jitter-buffer RAMs, %0d and %0d resampler probes, %0d time bases, %0d counters bound",
+        bmcr_budget_pkg::jb_probes, bmcr_budget_pkg::tap_probes, bmcr_budget_pkg::job_probes,
+        bmcr_budget_pkg::edge_probes, bmcr_budget_pkg::counters));
+  check(bmcr_budget_pkg::periods >= 100 && bmcr_budget_pkg::jobs >= 100, $sformatf(
+        "port budget: %0d word-clock periods and %0d jobs counted", bmcr_budget_pkg::periods,
+        bmcr_budget_pkg::jobs));
+  check(bmcr_budget_pkg::orphan_taps == 0, $sformatf(
+        "port budget: %0d tap reads outside any accepted job", bmcr_budget_pkg::orphan_taps));
   periods = bmcr_budget_pkg::periods > 0 ? real'(bmcr_budget_pkg::periods) : 1.0;
+  mean_busy = real'(bmcr_budget_pkg::total_busy) / periods;
   note($sformatf(
-       "figure jb_port_busy worst %0d mean %0.1f cycles a period (budget %0d) over %0d periods",
-       bmcr_budget_pkg::worst_busy, real'(bmcr_budget_pkg::total_busy) / periods,
-       bmcr_budget_pkg::PortBusyBudget, bmcr_budget_pkg::periods));
+       "figure jb_port_busy mean %0.1f worst %0d cycles a period (mean at most %0d) over %0d periods",
+       mean_busy, bmcr_budget_pkg::worst_busy, bmcr_budget_pkg::MeanBusyBudget,
+       bmcr_budget_pkg::periods));
   note($sformatf(
-       "figure resampler_taps worst %0d mean %0.1f taps a period (budget %0d), issue cycles worst %0d mean %0.1f, lost taps worst %0d",
-       bmcr_budget_pkg::worst_taps, real'(bmcr_budget_pkg::total_taps) / periods,
-       bmcr_budget_pkg::TapBudget, bmcr_budget_pkg::worst_issues,
-       real'(bmcr_budget_pkg::total_issues) / periods, bmcr_budget_pkg::worst_lost));
+       "figure resampler_issue mean %0.1f worst %0d cycles a period (at most %0d), taps mean %0.1f worst %0d, lost taps worst %0d a period",
+       real'(bmcr_budget_pkg::total_issues) / periods, bmcr_budget_pkg::worst_issues,
+       bmcr_budget_pkg::IssueBudget, real'(bmcr_budget_pkg::total_taps) / periods,
+       bmcr_budget_pkg::worst_taps, bmcr_budget_pkg::worst_lost));
+  note($sformatf(
+       "figure job_issue worst %0d cycles (%0d taps and %0d lost) over %0d jobs (at most %0d)",
+       bmcr_budget_pkg::JobTaps + bmcr_budget_pkg::worst_job_lost, bmcr_budget_pkg::JobTaps,
+       bmcr_budget_pkg::worst_job_lost, bmcr_budget_pkg::jobs, bmcr_budget_pkg::JobIssueBudget));
+  check(mean_busy <= real'(bmcr_budget_pkg::MeanBusyBudget), $sformatf(
+        "port budget: the port is busy %0.1f cycles a period on average, more than %0d", mean_busy,
+        bmcr_budget_pkg::MeanBusyBudget));
   check(bmcr_budget_pkg::over_budget == 0, $sformatf(
-        "port budget: %0d periods over %0d busy cycles or %0d taps", bmcr_budget_pkg::over_budget,
-        bmcr_budget_pkg::PortBusyBudget, bmcr_budget_pkg::TapBudget));
+        "port budget: %0d periods with the port busy over %0d cycles or over %0d issue cycles",
+        bmcr_budget_pkg::over_budget, bmcr_budget_pkg::PeriodCycles, bmcr_budget_pkg::IssueBudget));
+  check(bmcr_budget_pkg::JobTaps + bmcr_budget_pkg::worst_job_lost <=
+            bmcr_budget_pkg::JobIssueBudget, $sformatf(
+        "port budget: a job takes %0d issue cycles, more than %0d",
+        bmcr_budget_pkg::JobTaps + bmcr_budget_pkg::worst_job_lost,
+        bmcr_budget_pkg::JobIssueBudget));
 endfunction
 
 task automatic tests_review_run(input string name, output bit found);
