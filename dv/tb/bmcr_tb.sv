@@ -153,6 +153,8 @@ module bmcr_tb;
   int unsigned synth_words;
   bit synth_follow = 1'b1;
   int unsigned wclk_stall;
+  // bit clocks that the word-clock grid has been moved back, so a change gives one odd period
+  longint unsigned wclk_phase;
   longint unsigned bclk_falls;
   logic [LocalTimeW-1:0] wclk_rise_times[$];
   bit wclk_rise_settled;
@@ -187,7 +189,7 @@ module bmcr_tb;
       bclk = ~bclk;
       if (!bclk) begin
         bclk_falls++;
-        if (bclk_falls % BitsPerPeriod == 0) begin
+        if ((bclk_falls + wclk_phase) % BitsPerPeriod == 0) begin
           skip_period = wclk_stall > 0;
           if (skip_period) wclk_stall--;
           else begin
@@ -195,7 +197,7 @@ module bmcr_tb;
             wclk_rise_times.push_back(local_at_now());
             wclk_rise_settled = bclk_live >= BitsPerPeriod;
           end
-        end else if (bclk_falls % BitsPerPeriod == BitsPerPeriod / 2) begin
+        end else if ((bclk_falls + wclk_phase) % BitsPerPeriod == BitsPerPeriod / 2) begin
           wclk = 1'b0;
         end
       end

@@ -1119,7 +1119,8 @@ task automatic test_missed_group();
         "missed_group: no unbroken run after the bit-clock reset pulse");
   errors_port_events("after the bit-clock reset pulse", data);
 
-  // a second word-clock edge three bit clocks after the first, before the next group can be ready
+  // a second word-clock edge three bit clocks after the first restarts the period in play, so
+  // nothing is lost and no event is reported
   @(posedge wclk);
   repeat (1) @(negedge bclk);
   force wclk = 1'b0;
@@ -1133,9 +1134,9 @@ task automatic test_missed_group();
   wait_us(1000.0);
   runs = errors_check_playout(0, start, codec_log[0].size(), 1'b0, 1'b1, 1'b0,
                               "around an early word-clock edge", 1'b0, 1'b0);
-  check(runs <= 2, $sformatf("missed_group: %0d runs around the early word-clock edge", runs));
+  check(runs == 1, $sformatf("missed_group: %0d runs around the early word-clock edge", runs));
 
-  // the reference may realign after the edge, so recovery is checked over the last frames
+  // the reference goes on unbroken after the edge
   wait_us(2000.0);
   first = codec_log[0].size() - 40;
   check(errors_check_playout(
@@ -1153,11 +1154,8 @@ task automatic test_missed_group();
          ));
   end
   errors_port_events("after the early word-clock edge", data);
-  check(data[EvPortUnderrun], $sformatf(
-        "missed_group: EVENTS 0x%03h, no PORT_UNDERRUN for the group lost at the early edge", data
-        ));
-  check(data[EvGroupMissed], $sformatf(
-        "missed_group: EVENTS 0x%03h, no GROUP_MISSED for the group lost at the early edge", data));
+  check(!data[EvPortUnderrun] && !data[EvGroupMissed], $sformatf(
+        "missed_group: EVENTS 0x%03h after an edge that restarts the period in play", data));
 
   // while the reference aligns again its newest audio overwrites the oldest with no event
   errors_expect_ingress("after missed groups");

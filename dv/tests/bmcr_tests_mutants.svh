@@ -548,11 +548,10 @@ function automatic int unsigned mutants_on_schedule(int unsigned p, int unsigned
   return audible;
 endfunction
 
-// Frames of port p around an early edge after real_edge: the group cut by it, the lost group up to
-// the next real edge, then the group at that edge, which must play the index after the lost
-// group's frames at full level.
+// Frames of port p around an early edge three bit clocks after real_edge: the group in play
+// restarts on the new alignment and plays all its frames, and the group at the next real edge
+// plays the index after them, so the frames from the edge on play consecutive indices.
 task automatic mutants_check_skip(int unsigned p, logic [LocalTimeW-1:0] real_edge, string what);
-  logic [LocalTimeW-1:0] next_edge;
   logic [IndexW-1:0] last_index;
   logic [IndexW-1:0] expected;
   bmcr_codec_frame frame;
@@ -560,12 +559,10 @@ task automatic mutants_check_skip(int unsigned p, logic [LocalTimeW-1:0] real_ed
   int unsigned previous;
   int unsigned silent;
   int unsigned played;
-  int unsigned last_silent;
   bit found;
   frames = frames_per_group(stream_cfg[p].rate);
-  next_edge = errors_wclk_after(real_edge, 2);
 
-  // the last full frame before the edge, which ends the group before the cut one
+  // the last full frame before the edge, which ends the group before the restarted one
   found = 1'b0;
   for (int j = codec_log[p].size() - 1; j >= 0; j--) begin
     frame = codec_log[p][j];
@@ -584,29 +581,17 @@ task automatic mutants_check_skip(int unsigned p, logic [LocalTimeW-1:0] real_ed
   if (!found) return;
   last_index = integ_full_index(p, codec_log[p][previous].sample(0) [15:0]);
 
-  // lost period, then the group at the next real edge
+  // the restarted group, then the group at the next real edge
   silent = 0;
   played = 0;
-  expected = last_index + IndexW'(1 + 2 * frames);
+  expected = last_index + 1;
   for (int unsigned j = previous + 1; j < codec_log[p].size() && played < 2 * frames; j++) begin
     frame = codec_log[p][j];
     if (frame.bits != frame_bits(stream_cfg[p].rate)) continue;
-    if (local_diff_ns(frame.start, next_edge) < 0.0) begin
-      check(errors_frame_silent(frame), $sformatf(
-            "%s: port %0d frame %0d plays 0x%06h in the lost period",
-            what,
-            p,
-            frame.number,
-            frame.sample(
-                0
-            )
-            ));
-      silent++;
-      continue;
-    end
+    if (errors_frame_silent(frame)) silent++;
     for (int unsigned c = 0; c < stream_cfg[p].channels; c++) begin
       check(frame.sample(c) == sample_code(p, c, expected), $sformatf(
-            "%s: port %0d frame %0d slot %0d plays 0x%06h, expected index %0d (0x%06h) after %0d skipped frames",
+            "%s: port %0d frame %0d slot %0d plays 0x%06h, expected index %0d (0x%06h)",
             what,
             p,
             frame.number,
@@ -617,29 +602,17 @@ task automatic mutants_check_skip(int unsigned p, logic [LocalTimeW-1:0] real_ed
             expected,
             sample_code(
                 p, c, expected
-            ),
-            2 * frames
+            )
             ));
     end
     played++;
     expected++;
   end
-  check(played == 2 * frames, $sformatf(
-        "%s: %0d frames after the next word-clock edge, expected %0d", what, played, 2 * frames));
-  check(silent >= frames - 1 && silent <= frames, $sformatf(
-        "%s: %0d silent frames in the lost period, expected %0d or %0d",
-        what,
-        silent,
-        frames - 1,
-        frames
-        ));
-  note($sformatf(
-       "%s: index %0d before the edge, %0d silent frames, then index %0d",
-       what,
-       last_index,
-       silent,
-       last_index + IndexW'(1 + 2 * frames)
-       ));
+  check(played == 2 * frames && silent == 0, $sformatf(
+        "%s: %0d full frames after the edge, %0d silent, expected %0d and none", what, played,
+        silent, 2 * frames));
+  note($sformatf("%s: index %0d before the edge, then %0d consecutive frames", what, last_index,
+                 played));
 endtask
 
 // waits for STATUS.SERVO_LOCK, returning whether it came
@@ -655,11 +628,10 @@ task automatic mutants_wait_lock(real limit_us, output bit locked);
   end
 endtask
 
-// lost_group_skip: at 192 kHz a second word-clock rise three bit clocks after a real one makes
-// the group produced for it miss its edge. The playout skips that group's frames, and the group
-// at the next real edge plays at full level from the index after them. The extra period also
-// gives one short period measure, which an unlocked servo would answer with a realignment, so
-// each group is lost only while the servo is locked.
+// lost_group_skip: at 192 kHz a second word-clock rise three bit clocks after a real one
+// restarts the group in play, which plays all its frames, and the group at the next real edge
+// plays the index after them, with no event. The edge is made while the servo is locked, since
+// the extra period also gives one short period measure.
 task automatic test_lost_group_skip();
   logic [LocalTimeW-1:0] real_edge;
   logic [31:0] data;
@@ -688,8 +660,9 @@ task automatic test_lost_group_skip();
     wait_us(100.0);
     mutants_check_skip(0, real_edge, $sformatf("lost group %0d", round));
     apb_read(stream_reg(0, RegEvents), data);
-    check(data[EvGroupMissed] && data[EvPortUnderrun], $sformatf(
-          "lost group %0d: EVENTS 0x%03h, expected GROUP_MISSED and PORT_UNDERRUN", round, data));
+    check(!data[EvGroupMissed] && !data[EvPortUnderrun], $sformatf(
+          "lost group %0d: EVENTS 0x%03h after an edge that restarts the period in play", round,
+          data));
   end
   stop_talkers();
 endtask

@@ -150,6 +150,8 @@ task automatic review_ports_follow(logic [NumStreams-1:0] restarted, int unsigne
   for (int unsigned p = 0; p < NumStreams; p++) begin
     stream_cfg[p] = review_active(p);
     if (!stream_cfg[p].enable) begin
+      if (port_mode[p] != PortSilent)
+        note($sformatf("port %0d silent from frame %0d", p, codec_count[p]));
       port_mode[p] = PortSilent;
     end else if (restarted[p]) begin
       if (p != reference) review_forget_before_start(p);
@@ -197,6 +199,7 @@ task automatic review_overlap_pair(int unsigned a, int unsigned b, int unsigned 
   review_shadow(a, refused, reason == bmcr_model_pkg::RefusalRate);
   errors_write(RegCommit, (32'(1) << a) | (32'(1) << b));
   review_mark_commit();
+  note($sformatf("%s: COMMIT written, port %0d at frame %0d", what, a, codec_count[a]));
   review_expect_commit($sformatf("%s: move", what));
   check(errors_model.refusal[a] == reason, $sformatf(
         "%s: the model gives stream %0d refusal %0d, expected %0d", what, a,
@@ -608,10 +611,11 @@ endtask
 
 bmcr_codec_frame review_last_checked[NumStreams];
 
-// The word-clock edge after a regular rise moves by shift bit clocks, earlier or later, while
-// the edges after it stay on the synthesizer's grid. The codec checks of the given ports stop at
-// the regular rise, after the frame before it has been checked.
-task automatic review_move_edge(int shift, logic [NumStreams-1:0] ports,
+// The word-clock edge after a regular rise moves by shift bit clocks, earlier or later. With
+// keep_grid the edges after it stay on the synthesizer's old grid, otherwise the synthesizer
+// goes on from the moved edge, so that one period has the wrong length. The codec checks of the
+// given ports stop at the regular rise, after the frame before it has been checked.
+task automatic review_move_edge(int shift, bit keep_grid, logic [NumStreams-1:0] ports,
                                 output logic [LocalTimeW-1:0] regular_edge,
                                 output logic [LocalTimeW-1:0] moved_edge);
   longint unsigned rise;
@@ -626,7 +630,13 @@ task automatic review_move_edge(int shift, logic [NumStreams-1:0] ports,
     port_mode[p] = PortUnchecked;
     review_last_checked[p] = codec_log[p][$];
   end
-  if (shift < 0) begin
+  if (!keep_grid) begin
+    // the grid moves once the rise it would now give has passed
+    if (shift > 0) while (bclk_falls < rise + BitsPerPeriod / 2 + 44) @(negedge bclk);
+    wclk_phase = (wclk_phase + longint'(BitsPerPeriod) - longint'(shift)) % BitsPerPeriod;
+    while (bclk_falls < target) @(negedge bclk);
+    moved_edge = wclk_rise_times[$];
+  end else if (shift < 0) begin
     while (bclk_falls < target) @(negedge bclk);
     force wclk = 1'b1;
     moved_edge = local_at_now();
@@ -650,24 +660,69 @@ task automatic review_move_edge(int shift, logic [NumStreams-1:0] ports,
   end
 endtask
 
-// Reference port p after a moved edge: frames up to the next regular edge may be lost (silent)
-// or play the next indices early; from that edge on, every frame plays the index due at its
-// departure. Returns whether a full frame was lost, and restarts the integrity check.
-function automatic bit review_after_edge_reference(int unsigned p, logic [IndexW-1:0] next_index,
-                                                   logic [LocalTimeW-1:0] regular_edge,
-                                                   logic [LocalTimeW-1:0] next_edge,
-                                                   string what);
+// The port's period rule of the interface (Codec ports, Frame timing and Groups and silence)
+// for edges at the given bit clocks after the start of a period whose group plays, with the
+// group's samples in its first used_bits. Returns the events that the port must report.
+function automatic void review_period_rule(int edges[$], int unsigned used_bits, int limit,
+                                           output bit underrun, output bit missed);
+  int start;
+  int origin;
+  int edge_time;
+  int since;
+  int next;
+  bit cut;
+  start = 0;
+  origin = 0;
+  cut = 1'b0;
+  underrun = 1'b0;
+  missed = 1'b0;
+  next = 0;
+  forever begin
+    if (next < edges.size() && edges[next] <= origin + int'(BitsPerPeriod)) begin
+      edge_time = edges[next];
+      next++;
+      since = edge_time - start;
+      if (since >= int'(BitsPerPeriod) / 2) begin
+        // a group still sending is cut short, and the next group is lost
+        if (!cut && int'(used_bits) > since) begin
+          underrun = 1'b1;
+          missed = 1'b1;
+        end
+        start = edge_time;
+        cut = 1'b0;
+      end else if (since >= 24) begin
+        if (!cut && int'(used_bits) > since) underrun = 1'b1;
+        cut = 1'b1;
+      end else begin
+        start = edge_time;
+        cut = 1'b0;
+      end
+      origin = edge_time;
+    end else begin
+      if (origin + int'(BitsPerPeriod) > limit) break;
+      origin = origin + int'(BitsPerPeriod);
+      start = origin;
+      cut = 1'b0;
+    end
+  end
+endfunction
+
+// Reference port p after a moved edge: frames up to the next edge after it may be silent or
+// play the next indices early. From that edge on, one group may be silent, and every other frame
+// plays the next index within tolerance_ns of its due time. Restarts the integrity check.
+function automatic void review_after_edge_reference(int unsigned p, logic [IndexW-1:0] next_index,
+                                                    logic [LocalTimeW-1:0] regular_edge,
+                                                    logic [LocalTimeW-1:0] next_edge,
+                                                    real tolerance_ns, string what);
   bmcr_codec_frame frame;
   logic [IndexW-1:0] index;
   logic [IndexW-1:0] expected;
   real error_ns;
   real worst;
   int unsigned after;
-  bit lost;
-  bit lost_next;
+  bit silent_seen;
   bit full;
-  lost = 1'b0;
-  lost_next = 1'b0;
+  silent_seen = 1'b0;
   after = 0;
   worst = 0.0;
   expected = next_index + 2;
@@ -677,7 +732,6 @@ function automatic bit review_after_edge_reference(int unsigned p, logic [IndexW
     if (local_diff_ns(frame.start, next_edge) < 0.0) begin
       if (frame.bits < SlotBits * stream_cfg[p].channels) continue;
       if (errors_frame_silent(frame)) begin
-        lost = 1'b1;
         note($sformatf("%s: port %0d frame %0d of %0d bits is silent", what, p, frame.number,
                        frame.bits));
         continue;
@@ -696,11 +750,10 @@ function automatic bit review_after_edge_reference(int unsigned p, logic [IndexW
     check(frame.bits == frame_bits(stream_cfg[p].rate), $sformatf(
           "%s: port %0d frame %0d after the next edge has %0d bits", what, p, frame.number,
           frame.bits));
-
-    // one group may still be lost at the next edge, if none was lost before it
-    if (errors_frame_silent(frame) && !lost && after < frames_per_group(stream_cfg[p].rate)) begin
+    if (errors_frame_silent(frame) && !silent_seen &&
+        after < frames_per_group(stream_cfg[p].rate)) begin
       note($sformatf("%s: port %0d frame %0d at the next edge is silent", what, p, frame.number));
-      lost_next = 1'b1;
+      silent_seen = 1'b1;
       expected++;
       after++;
       continue;
@@ -712,9 +765,9 @@ function automatic bit review_after_edge_reference(int unsigned p, logic [IndexW
     end
     error_ns = departure_error_ns(p, frame, expected);
     if (timing_abs(error_ns) > worst) worst = timing_abs(error_ns);
-    check(timing_abs(error_ns) <= TimingDepartureLimitNs, $sformatf(
+    check(timing_abs(error_ns) <= tolerance_ns, $sformatf(
           "%s: port %0d index %0d leaves %0.1f ns from its due time, limit %0.0f ns", what, p,
-          expected, error_ns, TimingDepartureLimitNs));
+          expected, error_ns, tolerance_ns));
     expected++;
     after++;
   end
@@ -723,35 +776,29 @@ function automatic bit review_after_edge_reference(int unsigned p, logic [IndexW
                  p, after, worst));
   integ_next[p] = expected;
   port_mode[p] = PortIntegrity;
-  return lost || lost_next;
 endfunction
 
-// Resampled port p: from the next regular edge on, the read position follows on from the last
-// checked frame by one ratio per frame period, as if no edge had moved.
-function automatic bit review_after_edge_resampled(int unsigned p, bmcr_codec_frame last_checked,
-                                                   logic [LocalTimeW-1:0] regular_edge,
-                                                   logic [LocalTimeW-1:0] next_edge,
-                                                   string what);
+// Resampled port p: from the next edge on, after one group that may be silent, the read
+// position follows on from the last checked frame by one ratio per frame period.
+function automatic void review_after_edge_resampled(int unsigned p, bmcr_codec_frame last_checked,
+                                                    logic [LocalTimeW-1:0] regular_edge,
+                                                    logic [LocalTimeW-1:0] next_edge,
+                                                    string what);
   bmcr_codec_frame frame;
   real frame_ns;
   int unsigned periods;
   int unsigned after;
-  bit lost;
+  bit silent_seen;
   bit tracking;
-  lost = 1'b0;
+  silent_seen = 1'b0;
   after = 0;
   tracking = 1'b0;
   frame_ns = 1.0e9 / real'(rate_hz(stream_cfg[p].rate));
   for (int unsigned j = 0; j < codec_log[p].size(); j++) begin
     frame = codec_log[p][j];
-    if (local_diff_ns(frame.start, regular_edge) < 0.0) continue;
-    if (local_diff_ns(frame.start, next_edge) < 0.0) begin
-      if (frame.bits >= SlotBits * stream_cfg[p].channels && errors_frame_silent(frame)) lost = 1'b1;
-      continue;
-    end
-    if (!tracking && !lost && errors_frame_silent(frame) &&
-        local_diff_ns(frame.start, next_edge) < real'(BitsPerPeriod) * bclk_period_ns()) begin
-      lost = 1'b1;
+    if (local_diff_ns(frame.start, next_edge) < 0.0) continue;
+    if (!tracking && !silent_seen && errors_frame_silent(frame)) begin
+      silent_seen = 1'b1;
       continue;
     end
     if (!tracking) begin
@@ -769,26 +816,33 @@ function automatic bit review_after_edge_resampled(int unsigned p, bmcr_codec_fr
   end
   check(after >= 20, $sformatf("%s: port %0d has %0d frames after the next edge", what, p, after));
   port_mode[p] = PortModel;
-  return lost;
 endfunction
 
-localparam int unsigned ReviewEdgeRounds = 2;
+// wclk_short, wclk_long: on a locked reference and a resampled stream, two rounds of one edge
+// moved with the grid kept, then one period of the wrong length. After each, every reference
+// sample plays the index due at its departure within half a frame, as the lost group test after
+// lock requires, with no realignment, and the events follow the period rule. The loops see the
+// moved edge as a phase error, so the departure error itself is only reported. The early edge
+// of wclk_short finds a 16-channel reference group still sending, so the next group is lost.
+localparam int unsigned ReviewEdgeRounds = 3;
 
-// wclk_short, wclk_long: one word-clock edge early or late on a locked reference and a
-// resampled stream
-task automatic review_wclk_test(int shift, string what);
+task automatic review_wclk_test(int shift, int unsigned channels, string what);
   logic [LocalTimeW-1:0] regular_edge;
   logic [LocalTimeW-1:0] moved_edge;
   logic [LocalTimeW-1:0] next_edge;
   logic [IndexW-1:0] next_index;
   bmcr_codec_frame last_checked;
   logic [31:0] data;
-  bit lost[NumStreams];
+  int edges[$];
+  bit underrun;
+  bit missed;
+  bit keep_grid;
+  real tolerance_ns;
   real took_us;
   string name;
-  watchdog_cycles = 64'd24_000_000;
+  watchdog_cycles = 64'd28_000_000;
   timing_defaults();
-  timing_reference(0, 8, 0, 192, 48, 400_000);
+  timing_reference(0, channels, 0, 192, 48, 400_000);
   timing_resampled(1, 8, 3072, PayloadRandom, -30.0);
   timing_silent_rest();
   bringup(0);
@@ -797,36 +851,48 @@ task automatic review_wclk_test(int shift, string what);
   timing_wait_lock(timing_enable_at, TimingLockLimitUs, what, took_us);
   wait_us(1000.0);
   for (int unsigned round = 0; round < ReviewEdgeRounds; round++) begin
-    name = $sformatf("%s round %0d", what, round);
+    keep_grid = round + 1 < ReviewEdgeRounds;
+    name = $sformatf("%s round %0d, %s", what, round, keep_grid ? "grid kept" : "grid moved");
+    tolerance_ns = ErrorsFrameNs / 2.0 + MutantsSlackNs;
     timing_window_open(0);
     wait_us(1000.0);
-    void'(timing_window_close(0, $sformatf("%s, before the edge", name)));
+    note($sformatf("%s: before the edge port 0 departs %0.1f to %0.1f ns from due", name,
+                   integ_departure_min[0], integ_departure_max[0]));
     check(integ_aligned[0] && model_aligned[1] && integ_failures[0] == 0 &&
               model_failures[1] == 0, $sformatf("%s: the ports are not checked before the edge",
                                                 name));
     for (int unsigned s = 0; s < 2; s++) apb_write(stream_reg(s, RegEvents), EventsAll);
-    review_move_edge(shift, 4'b0011, regular_edge, moved_edge);
+    review_move_edge(shift, keep_grid, 4'b0011, regular_edge, moved_edge);
     next_index = integ_next[0];
     last_checked = review_last_checked[1];
     note($sformatf("%s: edge moved by %0d bit clocks, %0.1f ns after the regular one", name, shift,
                    local_diff_ns(moved_edge, regular_edge)));
     wait_us(1000.0);
     next_edge = errors_wclk_after(moved_edge, 1);
-    lost[0] = review_after_edge_reference(0, next_index, regular_edge, next_edge, name);
-    lost[1] = review_after_edge_resampled(1, last_checked, regular_edge, next_edge, name);
+    review_after_edge_reference(0, next_index, regular_edge, next_edge, tolerance_ns, name);
+    review_after_edge_resampled(1, last_checked, regular_edge, next_edge, name);
 
-    // a lost group reports PORT_UNDERRUN and GROUP_MISSED, a played one neither
+    // events of the interface's period rule for the edges seen
+    edges.delete();
+    foreach (wclk_rise_times[i]) begin
+      if (local_diff_ns(wclk_rise_times[i], regular_edge) > 0.0 &&
+          local_diff_ns(wclk_rise_times[i], regular_edge) < 2000.0 * bclk_period_ns())
+        edges.push_back($rtoi(local_diff_ns(wclk_rise_times[i], regular_edge) / bclk_period_ns() + 0.5));
+    end
     for (int unsigned s = 0; s < 2; s++) begin
+      review_period_rule(edges, SlotBits * stream_cfg[s].channels, 1600, underrun, missed);
       apb_read(stream_reg(s, RegEvents), data);
-      note($sformatf("%s: stream %0d lost a group %0b, EVENTS 0x%03h", name, s, lost[s], data));
-      check(data[EvGroupMissed] == lost[s] && data[EvPortUnderrun] == lost[s], $sformatf(
-            "%s: stream %0d EVENTS 0x%03h, GROUP_MISSED and PORT_UNDERRUN expected %0b", name, s,
-            data, lost[s]));
+      note($sformatf("%s: stream %0d EVENTS 0x%03h, expected PORT_UNDERRUN %0b GROUP_MISSED %0b",
+                     name, s, data, underrun, missed));
+      check(data[EvGroupMissed] == missed && data[EvPortUnderrun] == underrun, $sformatf(
+            "%s: stream %0d EVENTS 0x%03h, expected PORT_UNDERRUN %0b and GROUP_MISSED %0b", name,
+            s, data, underrun, missed));
       check(data[2:0] == 3'b000 && !data[EvUnderrun], $sformatf(
             "%s: stream %0d EVENTS 0x%03h, an ingress or playout event", name, s, data));
     end
-    check(timing_locked, $sformatf("%s: STATUS.SERVO_LOCK dropped after the edge", name));
-    wait_us(3000.0);
+    check(timing_locked && timing_lock_fall.size() == 0, $sformatf(
+          "%s: STATUS.SERVO_LOCK dropped after the edge", name));
+    if (keep_grid) wait_us(3000.0);
   end
   expect_played(100);
   timing_watch_run = 1'b0;
@@ -883,8 +949,14 @@ task automatic tests_review_run(input string name, output bit found);
     "commit_overlap_orders": test_commit_overlap_orders();
     "commit_random": test_commit_random();
     "double_gap": test_double_gap();
-    "wclk_short": review_wclk_test(-112, "wclk_short");
-    "wclk_long": review_wclk_test(88, "wclk_long");
+    "wclk_short": review_wclk_test(-112, 16, "wclk_short");
+    "wclk_long": review_wclk_test(88, 8, "wclk_long");
     default: found = 1'b0;
   endcase
+
+  // a name ending in _random runs its base test, the list line giving the random start state
+  if (!found && name.len() > 7 && name.substr(name.len() - 7, name.len() - 1) == "_random") begin
+    run_test(name.substr(0, name.len() - 8));
+    found = 1'b1;
+  end
 endtask
