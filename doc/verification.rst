@@ -66,7 +66,7 @@ Tests
    * - ``reset_core``, ``reset_bclk``
      - a reset of each domain alone in mid-traffic and an access in the first cycle after it
    * - ``missed_group``
-     - a lost group and the recovery to integrity
+     - a word-clock edge left out, a bit-clock reset pulse and an edge three bit clocks after another, which restarts the period in play without an event, each with the recovery to integrity
    * - ``registers``
      - reset values, access types, ``pslverr``, byte strobes, W1C, counters, commit refusals, coefficient read-back
    * - ``back_to_back_events``
@@ -88,7 +88,7 @@ Tests
    * - ``ref_switch``, ``ref_switch_ramp``
      - change of reference at run time, in place and with the ramp when look-ahead is short, with small rings and short latency
    * - ``stale_at_ring_depth``, ``gap_at_ring_depth``, ``overrun_first_frame``, ``fill_register``, ``runtime_commit``, ``lost_group_skip``, ``reset_edges``
-     - directed cases found by mutation testing: packet outcome at exactly one ring, no timestamp from a packet without a committed first frame, the ``FILL`` register, a run-time commit of a playing stream, the skip of a lost group, and the first word-clock edges after a core reset
+     - directed cases found by mutation testing: packet outcome at exactly one ring, no timestamp from a packet without a committed first frame, the ``FILL`` register, a run-time commit of a playing stream, a group restarted by an edge three bit clocks after another at 192 kHz, and the first word-clock edges after a core reset
    * - ``commit_overlap``
      - a stream is moved onto the words of a playing stream whose own commit is refused in the same ``COMMIT``: the refused stream stops with its ``REFUSAL`` and ``COMMIT_ERROR``, the moved stream plays its reference samples intact from its new words
    * - ``commit_overlap_orders``
@@ -96,9 +96,11 @@ Tests
    * - ``commit_random``
      - random enable commits and ``COMMIT`` writes of several streams with overlapping, misfitting and invalid configurations. After each, ``STATE.REFUSAL``, ``COMMIT_ERROR`` and the running streams match the model, and every running stream plays its own talker's samples (integrity on the reference, the resampler model elsewhere), so no two share a word
    * - ``double_gap``
-     - a second gap 1, 6, 12, 23 and 47 frames after a first one: missing samples play as zero, the mute shift moves by one step a frame at most, the whole ramp precedes the first gap, and the level does not rise again before the second gap when the gaps are closer than the ramp
+     - a second gap 1, 6, 12, 23 and 47 frames after a first one, with the look-ahead of 1 ms that merges every pair: missing samples play as zero, the mute shift moves by one step a frame at most, the whole ramp precedes the first gap, the samples between the gaps are silent, and full level returns after the second gap
    * - ``wclk_short``, ``wclk_long``
-     - one word-clock edge 112 bit clocks early or 88 late on a locked reference and a resampled stream: at most one group is lost and reported with ``PORT_UNDERRUN`` and ``GROUP_MISSED``, and from the next edge on every reference sample leaves within 100 ns of its due time and the resampled read position goes on by one ratio a frame
+     - on a locked reference and a resampled stream, one word-clock edge 112 bit clocks early (with a 16-channel reference, so a group is lost) or 88 late, twice with the grid kept and then as one period of the wrong length: the events of the interface's period rule, no realignment, and from the next edge on every reference sample plays the index due at its departure within half a frame and the resampled read position goes on by one ratio a frame. The departure error is reported, since the loops see the moved edge as a phase error
+   * - ``bringup_random``, ``ref_bypass_random``, ``resample_ratio1_random``, ``reset_core_random``, ``reset_bclk_random``
+     - the same tests with every flop of the design starting from a random value
    * - ``unit_resampler*``
      - bit-exact outputs with random stalls, rounding and saturation, the table ends and mirror point at fraction zero, coefficient access timing, reset, and the precision figures below
    * - ``unit_servo_*``
