@@ -585,11 +585,12 @@ task automatic mutants_check_skip(int unsigned p, logic [LocalTimeW-1:0] real_ed
   silent = 0;
   played = 0;
   expected = last_index + 1;
+  // a frame cut short by the next edge still counts with the slots it sent whole
   for (int unsigned j = previous + 1; j < codec_log[p].size() && played < 2 * frames; j++) begin
     frame = codec_log[p][j];
-    if (frame.bits != frame_bits(stream_cfg[p].rate)) continue;
+    if (frame.bits < SlotBits) continue;
     if (errors_frame_silent(frame)) silent++;
-    for (int unsigned c = 0; c < stream_cfg[p].channels; c++) begin
+    for (int unsigned c = 0; c < stream_cfg[p].channels && SlotBits * (c + 1) <= frame.bits; c++) begin
       check(frame.sample(c) == sample_code(p, c, expected), $sformatf(
             "%s: port %0d frame %0d slot %0d plays 0x%06h, expected index %0d (0x%06h)",
             what,
