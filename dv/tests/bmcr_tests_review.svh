@@ -168,18 +168,32 @@ task automatic review_overlap_pair(int unsigned a, int unsigned b, int unsigned 
   stream_cfg_t moved;
   stream_cfg_t refused;
   int unsigned frames_before;
+  int unsigned enabled_at[NumStreams];
   for (int unsigned s = 0; s < NumStreams; s++) begin
     stream_cfg[s] = stream_off();
     talker_cfg[s].enable = 1'b0;
-    port_mode[s] = PortSilent;
+    port_mode[s] = PortUnchecked;
   end
   stream_cfg[a] = stream_on(16, Rate48k, 0, 192, 48, 6, 400_000);
   stream_cfg[b] = stream_on(16, Rate48k, 6144, 192, 48, 6, 400_000);
   talker_cfg[a] = talker_default(PayloadRandom, 6, 32'(rng.next()));
   talker_cfg[b] = talker_default(PayloadCode, 6, 32'(rng.next()));
   for (int unsigned s = 0; s < NumStreams; s++) errors_shadow(s, stream_cfg[s]);
+  foreach (enabled_at[p]) enabled_at[p] = codec_count[p];
   errors_write(RegCtrl, {26'd0, 2'(b), 4'd1});
+  note($sformatf("%s: enabled, port %0d at frame %0d, port %0d at frame %0d", what, a,
+                 codec_count[a], b, codec_count[b]));
   review_expect_commit($sformatf("%s: enable", what));
+
+  // no talker runs yet, so the enabled ports carry zero groups while their streams wait
+  for (int unsigned p = 0; p < NumStreams; p++) begin
+    for (int unsigned j = enabled_at[p]; j < codec_log[p].size(); j++) begin
+      check(errors_frame_silent(codec_log[p][j]), $sformatf(
+            "%s: port %0d frame %0d after the enable plays 0x%06h with no talker running", what, p,
+            codec_log[p][j].number, codec_log[p][j].sample(0)));
+    end
+    if (p != a && p != b) port_mode[p] = PortSilent;
+  end
   review_port_restart(a, PortModel);
   review_port_restart(b, PortIntegrity);
   port_ramp_check[a] = 1'b1;
