@@ -95,6 +95,8 @@ Tests
      - the same for every ordered pair of streams, with each of the four field refusals, so that a moved stream checked before the refused one is itself refused for the overlap
    * - ``commit_random``
      - random enable commits and ``COMMIT`` writes of several streams with overlapping, misfitting and invalid configurations. After each, ``STATE.REFUSAL``, ``COMMIT_ERROR`` and the running streams match the model, and every running stream plays its own talker's samples (integrity on the reference, the resampler model elsewhere), so no two share a word
+   * - ``commit_turns``
+     - shadow writes after a ``COMMIT`` of all four streams, ending before, in and after the cycle of each stream's turn: a turn uses exactly the writes whose access phase ends by the cycle in which it starts, and the next commit takes the rest
    * - ``double_gap``
      - a second gap 1, 6, 12, 23 and 47 frames after a first one, with the look-ahead of 1 ms that merges every pair: missing samples play as zero, the mute shift moves by one step a frame at most, the whole ramp precedes the first gap, the samples between the gaps are silent, and full level returns after the second gap
    * - ``wclk_short``, ``wclk_long``

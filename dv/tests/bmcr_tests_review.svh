@@ -913,6 +913,108 @@ task automatic review_wclk_test(int shift, int unsigned channels, string what);
   stop_talkers();
 endtask
 
+// cycle in which each APB access phase ends
+longint unsigned review_access_cycle[$];
+logic [ApbAddrW-1:0] review_access_addr[$];
+
+always @(posedge clk) begin
+  if (rst_n === 1'b1 && apb_req.psel && apb_req.penable && apb_rsp.pready === 1'b1) begin
+    review_access_cycle.push_back(cycle);
+    review_access_addr.push_back(apb_req.paddr);
+  end
+end
+
+function automatic longint unsigned review_last_access(logic [ApbAddrW-1:0] addr);
+  for (int i = review_access_addr.size() - 1; i >= 0; i--)
+    if (review_access_addr[i] == addr) return review_access_cycle[i];
+  return 0;
+endfunction
+
+localparam int unsigned ReviewTurnCycles = 12;
+localparam int unsigned ReviewShortDepth = 100;
+
+// commit_turns: shadow writes that follow a COMMIT of all four streams count for a stream only
+// if their access phase ends by the cycle in which its turn starts, 12 cycles a turn. The last
+// two rounds end the writes in the cycle of the turn and in the cycle after it.
+task automatic test_commit_turns();
+  logic [31:0] data;
+  longint unsigned committed;
+  longint unsigned written[NumStreams];
+  int unsigned old_depth[NumStreams];
+  int unsigned new_depth[NumStreams];
+  int unsigned used_depth;
+  longint unsigned started;
+  longint unsigned lead;
+  int unsigned boundaries;
+  watchdog_cycles = 64'd3_000_000;
+  for (int unsigned s = 0; s < NumStreams; s++) begin
+    stream_cfg[s] = stream_on(2, Rate48k, 1000 * s, 192, 48, 6, 400_000);
+    port_mode[s] = PortUnchecked;
+  end
+  bringup(0);
+  boundaries = 0;
+  for (int unsigned round = 0; round < 4; round++) begin
+    // old shadows: streams 0 and 2 fit, 1 and 3 are one too short; the writes swap that
+    for (int unsigned s = 0; s < NumStreams; s++) begin
+      old_depth[s] = s % 2 == 0 ? 192 : ReviewShortDepth;
+      new_depth[s] = s % 2 == 0 ? ReviewShortDepth : 192;
+      apb_write(stream_reg(s, RegDepth), 32'(old_depth[s]));
+    end
+    for (int unsigned s = 0; s < NumStreams; s++) apb_write(stream_reg(s, RegEvents), EventsAll);
+    apb_write(RegCommit, 32'hF);
+    @(negedge clk);
+    committed = review_last_access(RegCommit);
+    if (round < 2) begin
+      apb_write(stream_reg(0, RegDepth), 32'(new_depth[0]));
+      apb_write(stream_reg(1, RegDepth), 32'(new_depth[1]));
+      apb_write(stream_reg(3, RegDepth), 32'(new_depth[3]));
+      while (cycle < committed + 2 * ReviewTurnCycles + 4 + round * 20) @(posedge clk);
+      apb_write(stream_reg(2, RegDepth), 32'(new_depth[2]));
+    end else begin
+      // each write ends in the cycle its turn starts (round 2) or one cycle later (round 3)
+      started = cycle;
+      apb_write(stream_reg(0, RegDepth), 32'(new_depth[0]));
+      @(negedge clk);
+      lead = review_last_access(stream_reg(0, RegDepth)) - started;
+      for (int unsigned s = 1; s < NumStreams; s++) begin
+        while (cycle + lead + 1 < committed + ReviewTurnCycles * s + (round - 2)) @(posedge clk);
+        apb_write(stream_reg(s, RegDepth), 32'(new_depth[s]));
+      end
+    end
+    @(negedge clk);
+    for (int unsigned s = 0; s < NumStreams; s++) begin
+      written[s] = review_last_access(stream_reg(s, RegDepth)) - committed;
+      if (s > 0 && written[s] == ReviewTurnCycles * s + (round == 3 ? 1 : 0)) boundaries++;
+    end
+    wait_commit_idle();
+    for (int unsigned s = 0; s < NumStreams; s++) begin
+      used_depth = written[s] <= ReviewTurnCycles * s ? new_depth[s] : old_depth[s];
+      apb_read(stream_reg(s, RegState), data);
+      note($sformatf(
+           "commit_turns round %0d: stream %0d DEPTH written %0d cycles after the COMMIT, turn at %0d, REFUSAL %0d",
+           round, s, written[s], ReviewTurnCycles * s, data[10:8]));
+      check(data[10:8] == (used_depth == ReviewShortDepth ? 3'd3 : 3'd0), $sformatf(
+            "commit_turns round %0d: stream %0d REFUSAL %0d, expected the check of DEPTH %0d",
+            round, s, data[10:8], used_depth));
+      apb_expect(stream_reg(s, RegEvents), used_depth == ReviewShortDepth ?
+                 32'(1) << EvCommitError : 32'h0, 32'(1) << EvCommitError, $sformatf(
+                 "commit_turns round %0d: stream %0d COMMIT_ERROR", round, s));
+    end
+
+    // the next commit takes every write
+    apb_write(RegCommit, 32'hF);
+    wait_commit_idle();
+    for (int unsigned s = 0; s < NumStreams; s++) begin
+      apb_read(stream_reg(s, RegState), data);
+      check(data[10:8] == (new_depth[s] == ReviewShortDepth ? 3'd3 : 3'd0), $sformatf(
+            "commit_turns round %0d: stream %0d REFUSAL %0d after a second COMMIT, DEPTH %0d",
+            round, s, data[10:8], new_depth[s]));
+    end
+  end
+  check(boundaries >= 4, $sformatf(
+        "commit_turns: only %0d writes ended in the cycle of a turn or the one after", boundaries));
+endtask
+
 // jitter-buffer port budget over the periods counted since bmcr_budget_pkg::start()
 function automatic void review_budget_report();
   real periods;
@@ -962,6 +1064,7 @@ task automatic tests_review_run(input string name, output bit found);
     "commit_overlap": test_commit_overlap();
     "commit_overlap_orders": test_commit_overlap_orders();
     "commit_random": test_commit_random();
+    "commit_turns": test_commit_turns();
     "double_gap": test_double_gap();
     "wclk_short": review_wclk_test(-112, 16, "wclk_short");
     "wclk_long": review_wclk_test(88, 8, "wclk_long");
