@@ -92,7 +92,7 @@ Tests
    * - ``commit_overlap``
      - a stream is moved onto the words of a playing stream whose own commit is refused in the same ``COMMIT``: the refused stream stops with its ``REFUSAL`` and ``COMMIT_ERROR``, the moved stream plays its reference samples intact from its new words
    * - ``commit_overlap_orders``
-     - the same for every ordered pair of streams, with each of the four field refusals, so that a moved stream checked before the refused one is itself refused for the overlap
+     - the same for every ordered pair of streams, with each of the four field refusals, so that a moved stream checked before the refused one is itself refused for the overlap. Each pair starts with ``ENABLE`` written low and high again, after which every port stays silent until its talker runs
    * - ``commit_random``
      - random enable commits and ``COMMIT`` writes of several streams with overlapping, misfitting and invalid configurations. After each, ``STATE.REFUSAL``, ``COMMIT_ERROR`` and the running streams match the model, and every running stream plays its own talker's samples (integrity on the reference, the resampler model elsewhere), so no two share a word
    * - ``commit_turns``
