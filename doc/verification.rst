@@ -46,7 +46,7 @@ Tests
    * - ``resample_ratio1``
      - a reference and three resampled streams, outputs against the model, ratio near one
    * - ``full_load``
-     - 64 channels at 48 kHz with clustered packet bursts and AXI backpressure, no lost group or port underrun
+     - 64 channels at 48 kHz with clustered packet bursts and AXI backpressure, no lost group or port underrun, the jitter-buffer port budget
    * - ``mixed_rates``
      - streams at 48, 96 and 192 kHz together
    * - ``late_packet``
@@ -66,7 +66,7 @@ Tests
    * - ``reset_core``, ``reset_bclk``
      - a reset of each domain alone in mid-traffic and an access in the first cycle after it
    * - ``missed_group``
-     - a lost group and the recovery to integrity
+     - a word-clock edge left out, a bit-clock reset pulse and an edge three bit clocks after another, which restarts the period in play without an event, each with the recovery to integrity
    * - ``registers``
      - reset values, access types, ``pslverr``, byte strobes, W1C, counters, commit refusals, coefficient read-back
    * - ``back_to_back_events``
@@ -88,13 +88,60 @@ Tests
    * - ``ref_switch``, ``ref_switch_ramp``
      - change of reference at run time, in place and with the ramp when look-ahead is short, with small rings and short latency
    * - ``stale_at_ring_depth``, ``gap_at_ring_depth``, ``overrun_first_frame``, ``fill_register``, ``runtime_commit``, ``lost_group_skip``, ``reset_edges``
-     - directed cases found by mutation testing: packet outcome at exactly one ring, no timestamp from a packet without a committed first frame, the ``FILL`` register, a run-time commit of a playing stream, the skip of a lost group, and the first word-clock edges after a core reset
+     - directed cases found by mutation testing: packet outcome at exactly one ring, no timestamp from a packet without a committed first frame, the ``FILL`` register, a run-time commit of a playing stream, a group restarted by an edge three bit clocks after another at 192 kHz, and the first word-clock edges after a core reset
+   * - ``commit_overlap``
+     - a stream is moved onto the words of a playing stream whose own commit is refused in the same ``COMMIT``: the refused stream stops with its ``REFUSAL`` and ``COMMIT_ERROR``, the moved stream plays its reference samples intact from its new words
+   * - ``commit_overlap_orders``
+     - the same for every ordered pair of streams, with each of the four field refusals, so that a moved stream checked before the refused one is itself refused for the overlap. Each pair starts with ``ENABLE`` written low and high again, after which every port stays silent until its talker runs
+   * - ``commit_random``
+     - random enable commits and ``COMMIT`` writes of several streams with overlapping, misfitting and invalid configurations. After each, ``STATE.REFUSAL``, ``COMMIT_ERROR`` and the running streams match the model, and every running stream plays its own talker's samples (integrity on the reference, the resampler model elsewhere), so no two share a word
+   * - ``commit_turns``
+     - shadow writes after a ``COMMIT`` of all four streams, ending before, in and after the cycle of each stream's turn: a turn uses exactly the writes whose access phase ends by the cycle in which it starts, and the next commit takes the rest
+   * - ``double_gap``
+     - a second gap 1, 6, 12, 23 and 47 frames after a first one, with the look-ahead of 1 ms that merges every pair: missing samples play as zero, the mute shift moves by one step a frame at most, the whole ramp precedes the first gap, the samples between the gaps are silent, and full level returns after the second gap
+   * - ``wclk_short``, ``wclk_long``
+     - on a locked reference and a resampled stream, one word-clock edge 112 bit clocks early (with a 16-channel reference, so a group is lost) or 88 late, twice with the grid kept and then as one period of the wrong length: the events of the interface's period rule, no realignment, and from the next edge on every reference sample plays the index due at its departure within half a frame and the resampled read position goes on by one ratio a frame. The departure error is reported, since the loops see the moved edge as a phase error
+   * - ``bringup_random``, ``ref_bypass_random``, ``resample_ratio1_random``, ``reset_core_random``, ``reset_bclk_random``
+     - the same tests with every flop of the design starting from a random value
    * - ``unit_resampler*``
      - bit-exact outputs with random stalls, rounding and saturation, the table ends and mirror point at fraction zero, coefficient access timing, reset, and the precision figures below
    * - ``unit_servo_*``
      - bit-exact frequency words, responses against linear loop theory for 125 us and 1 ms measurement periods, lock, holdover, steps, realignment, clamps
    * - ``unit_rate_*``
      - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium
+
+Failing tests are listed with their reason in ``dv/tests/known_failures.txt``. They stay in the lists and do not fail ``make test``, which reports their number.
+
+Jitter-buffer port budget
+-------------------------
+
+Probes bound to the request of the jitter-buffer RAM, the resampler's job and tap read handshakes and the time base's edge pulse count, for every word-clock period, the cycles in which the RAM port is busy and the cycles in which the resampler issues a tap read, and for every job the reads that lost the port. ``full_load`` counts over the 250 checked frames after start-up. It fails if the mean busy cycles exceed the budget of the unit specification, if a period has the port busy for more than its 8,000 cycles or the resampler issuing for more than 6,144, or if a job takes more than 128 issue cycles (64 plus one per lost read). ``make test TEST=full_load`` on seed 1 gave these figures over 215 whole periods and 10,380 jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - mean
+     - worst
+     - limit
+   * - busy cycles of the jitter-buffer port a period
+     - 3,152.3
+     - 3,664
+     - mean 4,224, worst 8,000
+   * - issue cycles of the resampler a period
+     - 3,122.1
+     - 3,463
+     - 6,144
+   * - taps read by the resampler a period
+     - 3,072.0
+     - 3,072
+     -
+   * - issue cycles of one job
+     -
+     - 128
+     - 128
+
+The mean port load matches the 48 resampled outputs at 64 taps, the 64 received samples and the 16 bypass reads of a period to within a fraction of a cycle. The worst period holds the writes of packet bursts that arrive together. The worst job lost the port on every one of its 64 reads, which meets its limit exactly.
 
 Resampler precision
 -------------------

@@ -97,6 +97,14 @@ package bmcr_model_pkg;
   localparam int unsigned EventCommitError = 9;
   localparam int unsigned EventW = 10;
 
+  // STATE.REFUSAL codes, in the order the commit check applies them
+  localparam int unsigned RefusalNone = 0;
+  localparam int unsigned RefusalRate = 1;
+  localparam int unsigned RefusalChannels = 2;
+  localparam int unsigned RefusalDepth = 3;
+  localparam int unsigned RefusalFit = 4;
+  localparam int unsigned RefusalOverlap = 5;
+
   // events that the ingress decides on its own
   localparam logic [EventW-1:0] IngressEventMask = 10'h01F;
 
@@ -136,6 +144,7 @@ package bmcr_model_pkg;
     bit [63:0] due_ns;
     int unsigned frames_written;
     int unsigned gap_frames;
+    bit gap_merged;
     bit cut;
     bit timestamp_pushed;
     bit timestamp_dropped;
@@ -194,6 +203,8 @@ package bmcr_model_pkg;
     logic [SampleW-1:0] ring[bit [IndexW-1:0]][];
     logic [SampleW-1:0] history[bit [IndexW-1:0]][];
     bit [63:0] first_due[bit [IndexW-1:0]];
+
+    // gaps since the start, merged ones as one
     bit [IndexW-1:0] gap_history_start[$];
     bit [IndexW-1:0] gap_history_end[$];
 
@@ -313,6 +324,7 @@ package bmcr_model_pkg;
     bit [31:0] missing_count[NumStreams];
     bit [31:0] discont_count[NumStreams];
     bit commit_refused[NumStreams];
+    int unsigned refusal[NumStreams];
     bit played[NumStreams];
     bit resampled[NumStreams];
 
@@ -345,6 +357,7 @@ package bmcr_model_pkg;
         missing_count[s] = '0;
         discont_count[s] = '0;
         commit_refused[s] = 0;
+        refusal[s] = RefusalNone;
         played[s] = 0;
         resampled[s] = 0;
         streams[s].restart();
@@ -580,7 +593,7 @@ package bmcr_model_pkg;
           OffsetMissingCount: data = missing_count[stream];
           OffsetDiscontCount: data = discont_count[stream];
           OffsetState: begin
-            data  = '0;
+            data  = 32'(refusal[stream]) << 8;
             known = ~32'h0000_0007;
             if (!ctrl_enable || !active_cfg[stream].enable) known = 32'hFFFF_FFFF;
             if (resampled_now(stream)) known[4] = 0;
@@ -686,7 +699,7 @@ package bmcr_model_pkg;
             ref_shadow  = wdata[5:4];
           end
           if (!old_enable && ctrl_enable) begin
-            for (int s = 0; s < NumStreams; s++) commit_stream(s);
+            for (int s = 0; s < NumStreams; s++) commit_stream(s, 1);
             ref_active = ref_shadow;
             loops_ran  = 1;
           end
@@ -697,7 +710,7 @@ package bmcr_model_pkg;
         end
         AddrCommit: begin
           if (lanes[0] && ctrl_enable) begin
-            for (int s = 0; s < NumStreams; s++) if (wdata[s]) commit_stream(s);
+            for (int s = 0; s < NumStreams; s++) if (wdata[s]) commit_stream(s, 0);
             if (wdata[4]) ref_active = ref_shadow;
             note_enabled();
           end
@@ -725,35 +738,61 @@ package bmcr_model_pkg;
       return cfg.base + cfg.channels * cfg.depth;
     endfunction
 
-    function bit partition_ok(int unsigned stream, stream_config_t cfg);
-      if (!cfg.enable) return 1;
-      if (cfg.rate > 2) return 0;
-      if (cfg.channels == 0 || cfg.channels > PortSlots / frames_per_rate(cfg.rate)) return 0;
-      if (partition_end(cfg) > RingWords) return 0;
-      if (cfg.depth < cfg.fill_target + MarginFrames + cfg.packet_frames) return 0;
-      for (int other = 0; other < NumStreams; other++) begin
-        if (other == stream || !active_cfg[other].enable) continue;
-        if (cfg.base < partition_end(
-                active_cfg[other]
-            ) && active_cfg[other].base < partition_end(
-                cfg
-            ))
-          return 0;
-      end
-      return 1;
+    static function bit partitions_overlap(stream_config_t a, stream_config_t b);
+      return a.base < partition_end(b) && b.base < partition_end(a);
     endfunction
 
-    function void commit_stream(int unsigned stream);
-      if (partition_ok(stream, shadow[stream])) begin
+    // Reason of a refusal, the first that applies. The enable commit checks a stream against
+    // the streams before it in the same commit, a COMMIT against every other active stream.
+    function int unsigned refusal_reason(int unsigned stream, stream_config_t cfg,
+                                         bit enable_commit);
+      if (!cfg.enable) return RefusalNone;
+      if (cfg.rate > 2) return RefusalRate;
+      if (cfg.channels == 0 || cfg.channels > PortSlots / frames_per_rate(cfg.rate))
+        return RefusalChannels;
+      if (cfg.depth < cfg.fill_target + MarginFrames + cfg.packet_frames) return RefusalDepth;
+      if (partition_end(cfg) > RingWords) return RefusalFit;
+      for (int other = 0; other < NumStreams; other++) begin
+        if (other == stream || !active_cfg[other].enable) continue;
+        if (enable_commit && other > int'(stream)) continue;
+        if (partitions_overlap(cfg, active_cfg[other])) return RefusalOverlap;
+      end
+      return RefusalNone;
+    endfunction
+
+    function bit partition_ok(int unsigned stream, stream_config_t cfg, bit enable_commit = 0);
+      return refusal_reason(stream, cfg, enable_commit) == RefusalNone;
+    endfunction
+
+    // a refused stream stops and keeps its other active fields, so it holds no partition
+    function void commit_stream(int unsigned stream, bit enable_commit);
+      int unsigned reason;
+      reason = refusal_reason(stream, shadow[stream], enable_commit);
+      refusal[stream] = reason;
+      if (reason == RefusalNone) begin
         active_cfg[stream] = shadow[stream];
         commit_refused[stream] = 0;
         streams[stream].restart();
         streams[stream].channels = shadow[stream].channels;
         streams[stream].depth = shadow[stream].depth;
       end else begin
+        active_cfg[stream].enable = 0;
         commit_refused[stream] = 1;
         events[stream][EventCommitError] = 1;
+        streams[stream].restart();
       end
+    endfunction
+
+    // no two enabled active partitions share a word
+    function bit partitions_disjoint();
+      for (int a = 0; a < NumStreams; a++) begin
+        for (int b = a + 1; b < NumStreams; b++) begin
+          if (active_cfg[a].enable && active_cfg[b].enable &&
+              partitions_overlap(active_cfg[a], active_cfg[b]))
+            return 0;
+        end
+      end
+      return 1;
     endfunction
 
     function void raise_event(int unsigned stream, int unsigned bit_index);
@@ -773,6 +812,7 @@ package bmcr_model_pkg;
       stream_config_t cfg;
       int d;
       int unsigned frames;
+      bit ramp_passed;
       st = streams[stream];
       cfg = active_cfg[stream];
       result = '{
@@ -783,6 +823,7 @@ package bmcr_model_pkg;
           due_ns: '0,
           frames_written: 0,
           gap_frames: 0,
+          gap_merged: 0,
           cut: 0,
           timestamp_pushed: 0,
           timestamp_dropped: 0
@@ -839,17 +880,29 @@ package bmcr_model_pkg;
         result.action = PktDrop;
       end
 
+      // A gap merges into the recorded one until the playout, at tail + 31, has passed its end
+      // and ramp. A record that the playout has passed is forgotten.
+      ramp_passed = play.valid && st.gap_valid &&
+          index_diff(play.tail + HistoryTaps, st.gap_end + MuteShift) >= 0;
+      if (ramp_passed && result.action != PktGap) st.gap_valid = 0;
+
       // gap fill
       if (result.action == PktGap) begin
         logic [SampleW-1:0] zero_frame[];
         zero_frame = new[cfg.channels];
         foreach (zero_frame[c]) zero_frame[c] = '0;
         result.events[EventMissing] = 1;
-        st.gap_valid = 1;
-        st.gap_start = st.commit_index;
-        st.gap_end = first_index;
-        st.gap_history_start.push_back(st.commit_index);
-        st.gap_history_end.push_back(first_index);
+        if (st.gap_valid && (!ramp_passed || st.commit_index == st.gap_end)) begin
+          result.gap_merged = 1;
+          st.gap_end = first_index;
+          st.gap_history_end[st.gap_history_end.size()-1] = first_index;
+        end else begin
+          st.gap_valid = 1;
+          st.gap_start = st.commit_index;
+          st.gap_end = first_index;
+          st.gap_history_start.push_back(st.commit_index);
+          st.gap_history_end.push_back(first_index);
+        end
         while (st.commit_index != first_index) begin
           st.commit_frame(zero_frame);
           result.gap_frames++;
@@ -902,12 +955,13 @@ package bmcr_model_pkg;
 
     static function string describe(packet_result_t result);
       return $sformatf(
-          "rule %0d action %s events %03h written %0d gap %0d cut %0b ts %0b",
+          "rule %0d action %s events %03h written %0d gap %0d%s cut %0b ts %0b",
           result.rule,
           result.action.name(),
           result.events,
           result.frames_written,
           result.gap_frames,
+          result.gap_merged ? " merged" : "",
           result.cut,
           result.timestamp_pushed
       );
