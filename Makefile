@@ -25,3 +25,23 @@ header-test:
 
 clean:
 	rm -rf $(BUILD)
+
+# proofs: every dv/formal/*.sby must end in PASS; a failure, an error or a time-out fails the target
+FORMAL_PROOFS ?= $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_TIMEOUT ?= 1200
+
+.PHONY: formal
+
+formal:
+	@command -v sby > /dev/null || { echo "formal: sby not found" >&2; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  start=$$(date +%s); \
+	  (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/$$proof $$proof.sby) \
+	    > $(BUILD)/formal/$$proof.log 2>&1; \
+	  status=$$(tail -1 $(BUILD)/formal/$$proof.log | grep -o 'DONE ([A-Z]*' | cut -d'(' -f2); \
+	  echo "formal $$proof: $${status:-NO RESULT} in $$(( $$(date +%s) - start )) s"; \
+	  [ "$$status" = PASS ] || failed=$$((failed + 1)); \
+	done; \
+	[ $$failed -eq 0 ] || { echo "formal: $$failed proofs did not pass" >&2; exit 1; }

@@ -1,0 +1,62 @@
+module bmcr_async_fifo_formal #(
+    parameter  int unsigned Width  = 2,
+    parameter  int unsigned Depth  = 4,
+    localparam int unsigned CountW = $clog2(Depth) + 1
+) (
+    input  logic              wclk_i,
+    input  logic              push_i,
+    input  logic [ Width-1:0] wdata_i,
+    output logic [CountW-1:0] space_o,
+    input  logic              rclk_i,
+    input  logic              pop_i,
+    output logic              rvalid_o,
+    output logic [ Width-1:0] rdata_o
+);
+
+  // both sides leave reset once, at the first write clock edge
+  logic started_q = 1'b0;
+  logic wrst_ni;
+  logic rrst_ni;
+
+  always_ff @(posedge wclk_i) begin
+    started_q <= 1'b1;
+  end
+
+  assign wrst_ni = started_q;
+  assign rrst_ni = started_q;
+
+  bmcr_async_fifo #(
+      .EntryT(logic [Width-1:0]),
+      .Depth (Depth)
+  ) u_fifo (
+      .wclk_i  (wclk_i),
+      .wrst_ni (wrst_ni),
+      .wflush_i(1'b0),
+      .push_i  (push_i),
+      .wdata_i (wdata_i),
+      .space_o (space_o),
+      .rclk_i  (rclk_i),
+      .rrst_ni (rrst_ni),
+      .rflush_i(1'b0),
+      .pop_i   (pop_i),
+      .rvalid_o(rvalid_o),
+      .rdata_o (rdata_o)
+  );
+
+  bmcr_async_fifo_props #(
+      .Width(Width),
+      .Depth(Depth)
+  ) u_props (
+      .wclk_i  (wclk_i),
+      .wrst_ni (wrst_ni),
+      .push_i  (push_i),
+      .wdata_i (wdata_i),
+      .space_o (space_o),
+      .rclk_i  (rclk_i),
+      .rrst_ni (rrst_ni),
+      .pop_i   (pop_i),
+      .rvalid_o(rvalid_o),
+      .rdata_o (rdata_o)
+  );
+
+endmodule

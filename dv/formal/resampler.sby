@@ -1,0 +1,20 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DSYNTHESIS bmcr_pkg.sv bmcr_sp_ram_stub.sv bmcr_resampler.sv bmcr_resampler_props.sv bmcr_resampler_formal.sv --top bmcr_resampler_formal
+prep -top bmcr_resampler_formal
+flatten
+opt_clean -purge
+setundef -undriven -anyseq
+opt -fast -purge
+
+[files]
+../../rtl/bmcr_pkg.sv
+../../rtl/bmcr_resampler.sv
+bmcr_sp_ram_stub.sv
+bmcr_resampler_props.sv
+bmcr_resampler_formal.sv
