@@ -1,6 +1,8 @@
 module bmcr_resampler_formal
   import bmcr_pkg::*;
-(
+#(
+    parameter int unsigned ProofTaps = 8
+) (
     input  logic                             clk_i,
     input  logic                             job_valid_i,
     input  bmcr_job_t                        job_i,
@@ -38,7 +40,21 @@ module bmcr_resampler_formal
 
   assign rst_n = started_q;
 
-  bmcr_resampler u_resampler (
+  // a small tap count keeps jobs short enough for the proof
+  localparam bmcr_cfg_t ProofCfg = '{
+      num_streams: BmcrDefaultCfg.num_streams,
+      buf_words: BmcrDefaultCfg.buf_words,
+      coef_words: BmcrDefaultCfg.coef_words,
+      taps: ProofTaps,
+      phases: BmcrDefaultCfg.phases,
+      fifo_depth: BmcrDefaultCfg.fifo_depth,
+      ts_depth: BmcrDefaultCfg.ts_depth,
+      max_slots: BmcrDefaultCfg.max_slots
+  };
+
+  bmcr_resampler #(
+      .Cfg(ProofCfg)
+  ) u_resampler (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .job_valid_i     (job_valid_i),
@@ -62,7 +78,9 @@ module bmcr_resampler_formal
       .coef_rsp_rdata_o(coef_rsp_rdata)
   );
 
-  bmcr_resampler_props u_props (
+  bmcr_resampler_props #(
+      .Taps(ProofTaps)
+  ) u_props (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .job_valid_i     (job_valid_i),

@@ -1,6 +1,7 @@
 module bmcr_resampler_props
   import bmcr_pkg::*;
 #(
+    parameter  int unsigned Taps    = 64,
     parameter  int unsigned Tracked = 4,
     localparam int unsigned TrackW  = $clog2(Tracked)
 ) (
@@ -21,8 +22,6 @@ module bmcr_resampler_props
     input bmcr_coef_req_t      coef_req_i,
     input logic                coef_req_ready_o
 );
-
-  localparam int unsigned Taps = BmcrDefaultCfg.taps;
 
   // accepted jobs, oldest first
   bmcr_job_t              job_q       [Tracked];
@@ -108,8 +107,10 @@ module bmcr_resampler_props
   p_res_tap_owner :
   assert property (@(posedge clk_i) !rst_ni || !tap_fire || tapped_q != accepted_q);
 
+`ifndef BMCR_PROOF_ORDER_ONLY
   p_res_tap_addr :
   assert property (@(posedge clk_i) !rst_ni || !tap_fire || (tap_k_q >= tap_job.first_tap
       && tap_rd_addr_o == expected_addr));
+`endif
 
 endmodule

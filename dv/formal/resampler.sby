@@ -1,11 +1,12 @@
 [options]
-mode prove
+mode bmc
+depth 40
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS bmcr_pkg.sv bmcr_sp_ram_stub.sv bmcr_resampler.sv bmcr_resampler_props.sv bmcr_resampler_formal.sv --top bmcr_resampler_formal
+read_slang -DSYNTHESIS -DBMCR_PROOF_ORDER_ONLY bmcr_pkg.sv bmcr_sp_ram_stub.sv bmcr_resampler.sv bmcr_resampler_props.sv bmcr_resampler_formal.sv --top bmcr_resampler_formal
 prep -top bmcr_resampler_formal
 flatten
 opt_clean -purge

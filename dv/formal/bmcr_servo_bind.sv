@@ -1,0 +1,1 @@
+bind bmcr_servo bmcr_servo_props u_servo_props (.*);
