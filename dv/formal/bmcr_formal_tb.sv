@@ -205,7 +205,7 @@ module bmcr_formal_tb;
         quiet = 0;
       end else begin
         quiet++;
-        toggle_pulse <= (quiet > 4 * (1 + int'(slow_half_ns / clk_half_ns))) && (($urandom() % 2) == 0);
+        toggle_pulse <= (quiet > 4 * (2 + int'(clk_half_ns / slow_half_ns))) && (($urandom() % 2) == 0);
       end
     end
   endtask

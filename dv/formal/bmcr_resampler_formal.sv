@@ -1,7 +1,7 @@
 module bmcr_resampler_formal
   import bmcr_pkg::*;
 #(
-    parameter int unsigned ProofTaps = 8
+    parameter int unsigned ProofTaps = 64
 ) (
     input  logic                             clk_i,
     input  logic                             job_valid_i,
