@@ -1,0 +1,1 @@
+bind bmcr_ingress bmcr_ingress_props u_ingress_props (.*);

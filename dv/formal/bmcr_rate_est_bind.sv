@@ -1,0 +1,1 @@
+bind bmcr_rate_est bmcr_rate_est_props u_rate_est_props (.*);
