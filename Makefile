@@ -28,20 +28,22 @@ clean:
 
 # proofs: every dv/formal/*.sby must end in PASS; a failure, an error or a time-out fails the target
 FORMAL_PROOFS ?= $(basename $(notdir $(wildcard dv/formal/*.sby)))
-FORMAL_TIMEOUT ?= 1200
+FORMAL_TIMEOUT ?= 1800
+FORMAL_JOBS ?= 4
 
 .PHONY: formal
 
 formal:
 	@command -v sby > /dev/null || { echo "formal: sby not found" >&2; exit 1; }
 	@mkdir -p $(BUILD)/formal
-	@failed=0; \
-	for proof in $(FORMAL_PROOFS); do \
+	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(FORMAL_JOBS) -I{} sh -c '\
 	  start=$$(date +%s); \
-	  (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/$$proof $$proof.sby) \
-	    > $(BUILD)/formal/$$proof.log 2>&1; \
-	  status=$$(tail -1 $(BUILD)/formal/$$proof.log | grep -o 'DONE ([A-Z]*' | cut -d'(' -f2); \
-	  echo "formal $$proof: $${status:-NO RESULT} in $$(( $$(date +%s) - start )) s"; \
-	  [ "$$status" = PASS ] || failed=$$((failed + 1)); \
-	done; \
-	[ $$failed -eq 0 ] || { echo "formal: $$failed proofs did not pass" >&2; exit 1; }
+	  (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/{} {}.sby) \
+	    > $(BUILD)/formal/{}.log 2>&1; \
+	  status=$$(tail -1 $(BUILD)/formal/{}.log | grep -o "DONE ([A-Z]*" | cut -d"(" -f2); \
+	  echo "formal {}: $${status:-NO RESULT} in $$(( $$(date +%s) - start )) s"' \
+	  | tee $(BUILD)/formal/summary.txt
+	@passed=$$(grep -c ': PASS in' $(BUILD)/formal/summary.txt); \
+	total=$$(echo $(FORMAL_PROOFS) | wc -w); \
+	echo "formal: $$passed of $$total proofs passed"; \
+	[ "$$passed" -eq "$$total" ]
