@@ -101,6 +101,57 @@ Resampler precision
 
 The precision tests drive the resampler RTL with the real coefficient table and a long 24-bit tone, with the read position advancing by a constant ratio. A Python check fits the ideal tone at the exact read positions to the output by least squares and measures the residual with a four-term Blackman-Harris window. THD+N is the residual power from 20 Hz to 20 kHz over the tone power, and the worst image is the largest residual spur up to half the sample rate. The same measurement of a SciPy floating-point model of the resampler shows the loss of the fixed-point arithmetic, and a spur of known level is injected to calibrate the measurement.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``. Each harness holds one unit, starts it from reset, leaves its inputs free apart from the stated assumptions and binds a property module to it, by name where a property needs an internal register. The properties are written as clocked assertions of one expression each, which both SymbiYosys and the simulators take, and the same modules run in the simulator in ``formal_props`` and ``formal_props_swapped`` (random stimulus that keeps to the assumptions, with the two clocks of the FIFO and the synchronizer in both speed orders) and, for the servo, rate estimator and ingress, bound into the top-level and unit testbenches. A proof that fails, ends undecided or runs out of time fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - unit and size
+     - properties
+     - assumptions
+     - kind
+   * - ``async_fifo``
+     - port FIFO, 4 entries of 2 bits, two free clocks
+     - nothing lost or duplicated and order kept (each popped entry equals the pushed entry of the same count), never read while empty, never written past full
+     - no flush, and no reset after the start
+     - unbounded (PDR)
+   * - ``toggle_sync``
+     - toggle synchronizer, two free clocks
+     - each pulse arrives exactly once, within three destination clock edges
+     - the source sends again only once the last pulse has arrived
+     - unbounded (PDR)
+   * - ``sched_arb``
+     - jitter-buffer arbiter
+     - one access a cycle, grants only to requesters, a bypass read in the cycle of its request, no idle cycle while a write or tap waits, a data write or a tap passed over at most once by the other, zero-fill writes last
+     - none
+     - unbounded (PDR)
+   * - ``resampler``
+     - resampler, 8 taps per job
+     - one result per job in job order, a job's result only after all of its taps, no tap read without a job that needs it
+     - jobs and requests hold until taken, a job window of at least one tap inside its ring
+     - bounded, 40 cycles
+   * - ``servo``
+     - media clock servo
+     - integrator, output and frequency word inside the frequency limit
+     - the limit does not change while the servo runs
+     - bounded, 40 cycles
+   * - ``rate_est``
+     - rate estimator, four streams
+     - ratio integrator inside 1,000 ppm, trim and theta inside the fill limit once a stream has taken its first measurement, ratio inside 1 +/- 1,000 ppm
+     - the fill limit does not change while streams run
+     - bounded, 40 cycles
+   * - ``ingress``
+     - ingress with its beat FIFO and timestamp store (store contents free)
+     - every data and zero-fill write lies inside the ring of its packet, copied from the stream's active configuration
+     - accepted partitions only, a configuration changes only with its restart pulse, beats hold until taken
+     - bounded, 16 cycles
+
+The bounds are short because the tools slow down sharply with depth on these units. Within 40 cycles the rate estimator takes a stream's first measurement and reaches its trim and theta clamps (a cover run reaches theta at its limit in cycle 38), but the ratio integrator is first written by the second measurement, beyond the bound, so its clamp is checked only by the simulation assertions. The ingress bound covers the first packet's writes (a cover run reaches the first data write in cycle 11). The address of each resampler tap (ring base plus the slot, wrapping at the depth) is checked in the simulator only, because the proof of it did not finish. Each proof was seen to fail on a fault planted in a copy of its unit (a FIFO that claims one more free entry, a read from the wrong entry, a synchronizer latency bound of one edge, a job that ends one tap early, a servo and a rate estimator without their clamps, ring slots that do not wrap), except the rate estimator's integrator clamp, which the bound does not reach.
+
 Mutation testing
 ----------------
 
