@@ -25,6 +25,15 @@ module bmcr_async_fifo_formal #(
   assign wrst_ni = started_q;
   assign rrst_ni = started_q;
 
+  // the writer drives push and data from rising-edge flops, as the scheduler does
+  logic             push_q = 1'b0;
+  logic [Width-1:0] wdata_q = '0;
+
+  always_ff @(posedge wclk_i) begin
+    push_q  <= push_i;
+    wdata_q <= wdata_i;
+  end
+
   bmcr_async_fifo #(
       .EntryT(logic [Width-1:0]),
       .Depth (Depth)
@@ -32,8 +41,8 @@ module bmcr_async_fifo_formal #(
       .wclk_i  (wclk_i),
       .wrst_ni (wrst_ni),
       .wflush_i(1'b0),
-      .push_i  (push_i),
-      .wdata_i (wdata_i),
+      .push_i  (push_q),
+      .wdata_i (wdata_q),
       .space_o (space_o),
       .rclk_i  (rclk_i),
       .rrst_ni (rrst_ni),
@@ -49,8 +58,8 @@ module bmcr_async_fifo_formal #(
   ) u_props (
       .wclk_i  (wclk_i),
       .wrst_ni (wrst_ni),
-      .push_i  (push_i),
-      .wdata_i (wdata_i),
+      .push_i  (push_q),
+      .wdata_i (wdata_q),
       .space_o (space_o),
       .rclk_i  (rclk_i),
       .rrst_ni (rrst_ni),
