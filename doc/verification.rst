@@ -150,7 +150,7 @@ Formal proofs
      - accepted partitions only, a configuration changes only with its restart pulse, beats hold until taken
      - bounded, 16 cycles
 
-The bounds are short because the tools slow down sharply with depth on these units. Within 40 cycles the rate estimator takes a stream's first measurement and reaches its trim and theta clamps (a cover run reaches theta at its limit in cycle 38), but the ratio integrator is first written by the second measurement, beyond the bound, so its clamp is checked only by the simulation assertions. The ingress bound covers the first packet's writes (a cover run reaches the first data write in cycle 11). The address of each resampler tap (ring base plus the slot, wrapping at the depth) is checked in the simulator only, because the proof of it did not finish. Each proof was seen to fail on a fault planted in a copy of its unit (a FIFO that claims one more free entry, a read from the wrong entry, a synchronizer latency bound of one edge, a job that ends one tap early, a servo and a rate estimator without their clamps, ring slots that do not wrap), except the rate estimator's integrator clamp, which the bound does not reach.
+The bounds are short because the tools slow down sharply with depth on these units. Within 40 cycles the rate estimator takes a stream's first measurement and reaches its trim and theta clamps (a cover run reaches theta at its limit in cycle 38), but the ratio integrator is first written by the second measurement, beyond the bound, so its clamp is checked only by the simulation assertions. The ingress bound covers the first packet's writes (a cover run reaches the first data write in cycle 11). The address of each resampler tap (ring base plus the slot, wrapping at the depth) is checked in the simulator only, because the proof of it did not finish. Each proof was seen to fail on a fault planted in a copy of its unit (a FIFO that claims one more free entry, a read from the wrong entry, a synchronizer latency bound of one edge, a job that ends one tap early, a servo without its clamp, a rate estimator whose trim clamp never acts, ring slots that do not wrap). A rate estimator without its integrator clamp passes the bounded proof, because the bound does not reach that clamp.
 
 Mutation testing
 ----------------
