@@ -22,7 +22,7 @@ foreach name {
 set macro_cells {fakeram7_2048x39 fakeram7_128x64}
 
 set_thread_count $threads
-read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*} $libs
 read_lef [list \
   $lef_dir/asap7_tech_1x_201209.lef \
   $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef \

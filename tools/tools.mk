@@ -14,9 +14,9 @@ elab:
 
 # synthesis at the slow corner; the macro models serve the multiplier count only
 SYNTH_TOP ?= bmcr_top
-SYNTH_SOURCES ?= rtl/bmcr.f rtl/asap7/bmcr_asap7_ram.sv
-SYNTH_MACRO_MODELS ?= rtl/asap7/bmcr_fakeram_stubs.sv
-SYNTH_DEFINES ?= BMCR_ASAP7
+SYNTH_SOURCES ?= rtl/bmcr.f rtl/asap7/bmcr_asap7_ram.sv rtl/asap7/bmcr_asap7_clock_gate.sv
+SYNTH_MACRO_MODELS ?= rtl/asap7/bmcr_fakeram_stubs.sv,rtl/asap7/bmcr_asap7_cell_stubs.sv
+SYNTH_DEFINES ?= BMCR_ASAP7,BMCR_ASAP7_CLOCK_GATE
 SYNTH_SDC ?= syn/bmcr.sdc
 SYNTH_THREADS ?= 2
 
