@@ -16,7 +16,6 @@ rtl/bmcr_sched.sv
 rtl/bmcr_resampler.sv
 rtl/bmcr_tdm_framer.sv
 rtl/bmcr_codec_port.sv
-rtl/bmcr_regs_clock_gate.sv
 rtl/bmcr_regs_word.sv
 rtl/bmcr_regs_counter.sv
 rtl/bmcr_regs_stream.sv

@@ -203,9 +203,8 @@ module bmcr_regs_commit
   // work copy, loaded through its own clock gate when a turn starts
   logic work_clk;
 
-  bmcr_regs_clock_gate u_work_gate (
+  bmcr_clock_gate u_work_gate (
       .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
       .enable_i(taken != '0),
       .clk_o   (work_clk)
   );
@@ -229,9 +228,8 @@ module bmcr_regs_commit
     bmcr_stream_ctl_t active_q;
     logic [EndW-1:0] active_end_q;
 
-    bmcr_regs_clock_gate u_gate (
+    bmcr_clock_gate u_gate (
         .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
         .enable_i(copy[s]),
         .clk_o   (active_clk)
     );

@@ -95,9 +95,8 @@ module bmcr_regs_counter
     logic count_clk;
     logic [Width-1:0] count_q;
 
-    bmcr_regs_clock_gate u_gate (
+    bmcr_clock_gate u_gate (
         .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
         .enable_i(clear[c] || serve[c]),
         .clk_o   (count_clk)
     );

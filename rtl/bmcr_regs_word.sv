@@ -19,9 +19,8 @@ module bmcr_regs_word
       logic lane_clk;
       logic [7:0] lane_q;
 
-      bmcr_regs_clock_gate u_gate (
+      bmcr_clock_gate u_gate (
           .clk_i   (clk_i),
-          .rst_ni  (rst_ni),
           .enable_i(write_i && strobe_i[l]),
           .clk_o   (lane_clk)
       );
