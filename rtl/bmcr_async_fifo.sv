@@ -87,6 +87,7 @@ module bmcr_async_fifo #(
 
     bmcr_clock_gate u_gate (
         .clk_i   (wclk_i),
+        .rst_ni  (wrst_ni),
         .enable_i(writes[e]),
         .clk_o   (entry_clk)
     );

@@ -205,6 +205,7 @@ module bmcr_regs_commit
 
   bmcr_clock_gate u_work_gate (
       .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
       .enable_i(taken != '0),
       .clk_o   (work_clk)
   );
@@ -230,6 +231,7 @@ module bmcr_regs_commit
 
     bmcr_clock_gate u_gate (
         .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
         .enable_i(copy[s]),
         .clk_o   (active_clk)
     );

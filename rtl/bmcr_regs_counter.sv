@@ -97,6 +97,7 @@ module bmcr_regs_counter
 
     bmcr_clock_gate u_gate (
         .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
         .enable_i(clear[c] || serve[c]),
         .clk_o   (count_clk)
     );

@@ -21,6 +21,7 @@ module bmcr_regs_word
 
       bmcr_clock_gate u_gate (
           .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
           .enable_i(write_i && strobe_i[l]),
           .clk_o   (lane_clk)
       );
