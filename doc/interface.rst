@@ -259,7 +259,7 @@ Global registers
    * - 0x050
      - ``LOCK_COUNT``
      - RW
-     - [7:0] run length of errors for lock and unlock
+     - [7:0] run length for lock and unlock: 125 us ticks of the servo, measurements of the rate estimator
    * - 0x054
      - ``HOLDOVER_TICKS``
      - RW

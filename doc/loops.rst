@@ -6,7 +6,7 @@ Beatrice-MCR closes two kinds of loop. The media clock servo (``bmcr_servo``) st
 Servo implementation
 --------------------
 
-The servo has one 34-bit adder, one arithmetic right shifter of the fresh error and one comparator, which a sequencer steps through two jobs: the commit of a measurement and the tick. A measurement is reduced at the ports to ``departure - due`` in two 32-bit halves and a borrow. The commit subtracts ``CODEC_LATENCY << 16`` as a low and a high step, saturates E, compares its magnitude with half a frame and then updates ``phase_error_o`` and either keeps E as the fresh measurement or, while the servo is unlocked and the magnitude exceeds half a frame, discards it with a pulse on ``realign_o``. The tick forms D, ``I + D``, the clamped integrator, P, ``I + P`` and its clamp and the gear-change sum in six cycles and writes the loop state in the seventh. The clamps use the registered ``FREQ_LIMIT`` and its negation, so they take no adder cycle.
+The servo has one 34-bit adder, one arithmetic right shifter of the fresh error and one comparator, which a sequencer steps through two jobs: the commit of a measurement and the tick. A measurement is reduced at the ports to ``departure - due`` in two 32-bit halves and a borrow. The commit subtracts ``CODEC_LATENCY << 16`` as a low and a high step, saturates E, compares its magnitude with half a frame and then updates ``phase_error_o`` and either keeps E as the fresh measurement or, while the servo is unlocked and the magnitude exceeds half a frame, discards it with a pulse on ``realign_o``. The tick forms D, ``I + D``, the clamped integrator, P, ``I + P`` and its clamp and the gear-change sum in six cycles and writes the loop state in the seventh. The adder selects and the comparator's bound selects are registered from the next state, and the adder selects its upper half by the carry out of its lower half, so that no state decode and no full-width ripple sits in one cycle. The clamps use the registered ``FREQ_LIMIT`` and its negation, so they take no adder cycle.
 
 The jobs run in the order in which their events reached the ports, and a measurement goes first when both came in the same cycle. A tick takes the steps that arrived up to its own cycle. A reference change drops the lock at once unless a tick is waiting or running, and then after that tick.
 
@@ -29,9 +29,9 @@ A tick that meets a commit in progress starts when the commit ends, at most five
 Rate estimator implementation
 -----------------------------
 
-A measurement of stream s is reduced at the ports to ``departure - due`` in two 32-bit halves and a borrow and written into the slot of its stream, together with the overshoot operand, the frame period operand and the fill level of that cycle. A measurement of a stream that is not resampled in that cycle is dropped without a product job.
+The estimator has three measurement slots, because at most three streams are resampled at once and each sends at most one measurement per word-clock period. A measurement of stream s is reduced at the ports to ``departure - due`` modulo 2^48, as a low half of 32 bits, a high part of 16 bits and a borrow, and written into the lowest free slot with its stream number, its overshoot operand and its fill. A measurement of a stream that is not resampled in that cycle is dropped without a product job.
 
-One sequencer serves the full slots round robin with a 34-bit adder, a 34-bit work register, a 32-bit register for E and one comparator. It issues the product job with its operands read from the slot and waits for the result. It then forms ``U - O - theta`` as a low pass and a high pass of 32 bits, in which every subtraction keeps its own carry between the two, and saturates E. For a first measurement the sequence stops after U, which it writes into O, and clears theta and T. Otherwise it compares E with the lock thresholds and runs the fill loop, the ratio integrator and the ratio offset in turn. The work register shifts by eight or by one bit per cycle, so a shift by k takes ``k / 8 + k % 8`` cycles plus one, and a left shift saturates to 32 bits as it goes. The fill target, the codec latency, the loop shifts, thresholds and limits are read while the sequence runs.
+One sequencer serves the full slots, lowest first, with a 34-bit adder, a 34-bit work register, a 32-bit register for E and one comparator. At the start it registers the frame period operand from ``period_i`` and the stream's rate. It issues the product job with the overshoot operand read from the slot and waits for the result. It then forms ``U - O - theta`` as a low pass of 32 bits and a high pass of which only 16 bits are kept, in which every subtraction keeps its own carry between the two, and saturates E. For a first measurement the sequence stops after U, which it writes into O, and clears theta and T. Otherwise it compares E with the lock thresholds and runs the fill loop, the ratio integrator and the ratio offset in turn. The work register shifts by eight or by one bit per cycle, so a shift by k takes ``k / 8 + k % 8`` cycles plus one, and a left shift saturates to 32 bits as it goes. The fill target, the codec latency, the loop shifts, thresholds and limits are read while the sequence runs.
 
 .. list-table::
    :header-rows: 1
@@ -49,7 +49,7 @@ One sequencer serves the full slots round robin with a 34-bit adder, a 34-bit wo
    * - total with the default gains
      - 47
 
-The new state of a stream shows on its outputs one cycle after the sequence ends. The slot is read in place and stays full until its measurement has been written, so a stream's next measurement must not arrive before then. With three resampled streams waiting at once the last one is written after three sequences, at most 219 cycles with any gains and prompt product jobs, which is far inside a word-clock period. A stream that stops being resampled while its measurement is in the sequencer abandons it. The product job still runs to its response, and nothing is written.
+The new state of a stream shows on its outputs one cycle after the sequence ends. The slot is read in place and stays taken until its measurement has been written, so a stream's next measurement must not arrive before then. A slot whose stream stops being resampled is emptied at once, except the one in the sequencer, which stays taken until the sequence ends. Three slots still suffice then, because the stream of that slot is no longer resampled and a stream that has just become resampled (the old reference) sends its first measurement after the next word-clock edge. With three resampled streams waiting at once the last one is written after three sequences, at most 219 cycles with any gains and prompt product jobs, which is far inside a word-clock period. A stream that stops being resampled while its measurement is in the sequencer abandons it. The product job still runs to its response, and nothing is written.
 
 A step sets the first flag of a stream at once, except for a stream whose measurement is in its slot. That stream's flag is set when the measurement has been written, so that the step takes effect after every measurement that arrived before it. While a stream is not resampled its ratio, R, the ratio offset, the saturation flags, the counts and the lock are held at zero, the first flag is set and its slot is emptied. O, theta and T are not cleared, because the first measurement loads them before any other use.
 
@@ -68,7 +68,7 @@ Rules where the specification leaves a choice
    * - anti-windup
      - D is zeroed when it is positive after an upper saturation or negative after a lower one
    * - lock counts
-     - saturate at 255, and lock or unlock happens when the count after the current error reaches ``LOCK_COUNT`` and that error is good or bad
+     - saturate at 255. The servo's run grows by one at every tick that keeps it, the estimator's at every measurement that keeps it, and lock or unlock happens when the run after the current error reaches ``LOCK_COUNT`` and that error is good or bad
    * - count clearing
      - the good and bad counts are cleared only by a step and while the enable is low, so a lock dropped by holdover or a reference change returns at the next good error
    * - enable low
@@ -80,7 +80,7 @@ Rules where the specification leaves a choice
    * - first measurement
      - O takes U, theta and T are cleared, and R, the ratio offset, the saturation flags, the counts, the lock and ``phase_error_o`` are left unchanged, also for the first measurement after a step
    * - differences
-     - ``U - O - theta`` is formed modulo 2^64 and ``F`` exactly in 33 bits, before they are saturated or shifted
+     - ``U - O - theta`` is formed modulo 2^48 and ``F`` exactly in 33 bits, before they are saturated or shifted
    * - stream reset
      - a stream that is not resampled also drops its lock, keeps ``phase_error_o`` and pulses ``lock_change_o`` when it was locked
 
@@ -224,11 +224,37 @@ The reference starts within half a frame period of its due time, so the initial 
      - 11.3 ms
    * - linear settling to inside the 50 ns lock threshold
      - 2.1 ms
-   * - ``LOCK_COUNT`` good errors, 16 ticks
+   * - a good run of ``LOCK_COUNT`` ticks, 16 ticks
      - 2.0 ms
    * - worst lock time after the first measurement
      - 15.4 ms
 
 The worst case was found with a fixed-point model of the servo and a phase plant, over 41 starting errors across the half frame, both signs of the 100 ppm offset and seven measurement phases within the tick period, with +/-1.3 ns of measurement noise. The median was 9.1 ms. At 96 kHz and 192 kHz the half frame is shorter and the worst lock times are 9.5 ms and 6.6 ms. This leaves 4.6 ms of the 20 ms target for the reference to start playing after the enable. No error exceeded 6.8 ns after lock.
 
-With 1 ms packets the lock count alone takes 16 ms and the worst lock time with the 1 ms gains is 51 ms, so the 20 ms target applies to 125 us packets only.
+Lock is qualified over ticks, so the good run takes 2 ms at any packet interval, where a count of 16 measurements took 16 ms with 1 ms packets. The gains still have to follow the packet interval, because the loop updates once per measurement. The same model, with the acquisition and tracking shifts raised by log2 of the packet interval in ticks and the lock over ticks, gives these worst lock times at 48 kHz:
+
+.. list-table::
+   :header-rows: 1
+
+   * - packet interval
+     - acquisition shifts
+     - worst lock time
+     - median
+   * - 125 us
+     - 2, 5
+     - 15.3 ms
+     - 9.1 ms
+   * - 250 us
+     - 3, 6
+     - 18.3 ms
+     - 12.3 ms
+   * - 500 us
+     - 4, 7
+     - 25.0 ms
+     - 17.9 ms
+   * - 1 ms
+     - 5, 8
+     - 38.0 ms
+     - 28.8 ms
+
+With the reset gains (2 and 5) the worst lock time is 17.0 ms at 250 us packets, but the loop does not settle at 500 us and 1 ms packets, because g*Kp reaches 1.9 and 3.8. The 20 ms target is therefore met for packet intervals up to 250 us only. Meeting it at 1 ms would need a loop that updates at every tick between measurements, which this design does not have.

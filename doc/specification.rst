@@ -547,16 +547,18 @@ Media clock servo
      - levels, pulse, 32 bits signed
      - status
 
-All values are two's complement. The servo keeps the integrator I and the output Y, both in units of 2^-32 and bounded by L = ``FREQ_LIMIT``, the saturation flags of the last update, a fresh measurement with its error E, counters of good and bad errors, the count of ticks without a measurement and the lock and holdover states.
+All values are two's complement. The servo keeps the integrator I and the output Y, both in units of 2^-32 and bounded by L = ``FREQ_LIMIT``, the saturation flags of the last update, a fresh measurement with its error E, the length in ticks of the good or bad run, the count of ticks without a measurement and the lock and holdover states.
 
 A measurement gives ``E = sat32(departure - due - (CODEC_LATENCY << 16))``, where the difference is taken modulo 2^64 and read as signed before it is saturated to 32 bits. E is in units of 2^-16 ns, so it saturates at about +/-32.8 us. A positive E means the sample left late. A newer measurement replaces one that no tick has used. While the servo is unlocked, a measurement whose magnitude exceeds half a frame period (``period_i`` shifted right by one plus log2 of the reference's frames per group) is discarded and pulses ``realign_o``.
 
 At each tick, in this order:
 
 #. A step since the previous tick discards the fresh measurement, clears the lock and the counters and leaves Y as it is.
-#. A fresh measurement updates the loop with the gains in force (acquisition while unlocked, tracking while locked): ``P = E >>> KP_SHIFT``, ``D = E >>> KI_SHIFT``. D is set to zero when it would push further in the direction in which the last output saturated. ``I = clamp(I + D, -L, L)``, and ``Y = clamp(I + P, -L, L)``, with the saturation flags set when the clamp acts. The magnitude of E then counts as good when it is at most ``LOCK_THRESHOLD`` and as bad when it exceeds ``UNLOCK_THRESHOLD``. A good error clears the bad count and a bad one the good count, and an error between the two clears both. ``LOCK_COUNT`` good errors in a row lock the servo and as many bad ones unlock it. At a change of lock the integrator takes ``I + P_old - P_new`` (clamped), where the two P are E shifted by the old and new ``KP_SHIFT``, so the next output continues without a step. The tick count without a measurement and holdover are cleared.
-#. A tick without a fresh measurement counts. When the count reaches ``HOLDOVER_TICKS`` the servo enters holdover, drops the lock and sets ``Y = clamp(I, -L, L)``.
+#. A fresh measurement updates the loop with the gains in force (acquisition while unlocked, tracking while locked): ``P = E >>> KP_SHIFT``, ``D = E >>> KI_SHIFT``. D is set to zero when it would push further in the direction in which the last output saturated. ``I = clamp(I + D, -L, L)``, and ``Y = clamp(I + P, -L, L)``, with the saturation flags set when the clamp acts. The magnitude of E then counts as good when it is at most ``LOCK_THRESHOLD`` and as bad when it exceeds ``UNLOCK_THRESHOLD``. A good error starts a good run of one tick, or extends the good run in progress by one, and clears the bad run. A bad error does the same for the bad run, and an error between the two ends both runs. When the good run has reached ``LOCK_COUNT`` ticks at a good error, the servo locks, and when the bad run has reached ``LOCK_COUNT`` ticks at a bad error, it unlocks. At a change of lock the integrator takes ``I + P_old - P_new`` (clamped), where the two P are E shifted by the old and new ``KP_SHIFT``, so the next output continues without a step. The tick count without a measurement and holdover are cleared.
+#. A tick without a fresh measurement extends the run in progress, good or bad, by one tick, and counts as a tick without a measurement. When that count reaches ``HOLDOVER_TICKS`` the servo enters holdover, drops the lock and sets ``Y = clamp(I, -L, L)``.
 #. ``freq_o`` takes Y and ``freq_valid_o`` pulses.
+
+Lock is thus qualified over elapsed time. A run of ``LOCK_COUNT`` ticks spans ``LOCK_COUNT`` x 125 us whatever the packet interval, and it contains at least one measurement because it starts with one. With one measurement per tick (125 us packets) it is ``LOCK_COUNT`` good errors in a row. With 1 ms packets and the default ``LOCK_COUNT`` of 16 the servo locks at the third good error in a row.
 
 While the global enable is low the servo holds I, Y and the counts at zero, stays unlocked and issues no words. ``ref_change_i`` drops the lock and keeps I. ``lock_change_o`` pulses on every change of ``locked_o``, and ``phase_error_o`` is the last E.
 
@@ -585,7 +587,7 @@ Rate estimator
    * - ``status_i``
      - in
      - ``bmcr_stream_status_t [4]``
-     - state and fill of each stream
+     - state of each stream
    * - ``prod_valid_o``, ``prod_o``, ``prod_ready_i``, ``prod_rsp_valid_i``, ``prod_rsp_i``
      - out, out, in, in, in
      - ``bmcr_prod_req_t``
@@ -599,18 +601,20 @@ Rate estimator
      - per stream
      - status
 
-One datapath serves the four streams in turn. Each stream has a ratio integrator R, an offset O of 64 bits, the trim theta and its fill integrator T, counters of good and bad errors, a lock state and a flag that marks its next measurement as the first. A stream that is not playing as a resampled stream, including the reference, holds ``ratio_o`` at one, R, O, theta and T at zero, the counts at zero and the first flag set. A step sets the first flag of every stream.
+One datapath serves the four streams in turn. Each stream has a ratio integrator R, an offset O of 48 bits, the trim theta and its fill integrator T, counters of good and bad errors, a lock state and a flag that marks its next measurement as the first. A stream that is not playing as a resampled stream, including the reference, holds ``ratio_o`` at one, R, O, theta and T at zero, the counts at zero and the first flag set. A step sets the first flag of every stream.
 
 A measurement of stream s is handled as follows:
 
-#. The overshoot is turned into time by one product job: ``a = {0, overshoot[31:9]}`` and ``b = frame_period >> 9``, where the frame period is ``period_i`` shifted right by log2 of the stream's frames per group, and ``ov = (a * b) >>> 14`` in 2^-16 ns.
-#. ``U = departure - ov - due - (CODEC_LATENCY << 16)`` modulo 2^64, read as signed.
+#. The overshoot, which lies in [0, 2) samples, is turned into time by one product job: ``a = {0, overshoot[32:10]}`` (24 bits) and ``b = frame_period >> 9`` (23 bits), where the frame period is ``period_i`` shifted right by log2 of the stream's frames per group, and ``ov = (a * b) >>> 13`` in 2^-16 ns. ``period_i`` and the stream's rate are taken when the estimator starts the measurement, which is less than 300 cycles after it arrived and so after the same word-clock edge. For a frame period below 2^31 (a word clock above 30.5 kHz) ov is nonnegative and lies below the exact product of overshoot and frame period by less than 1,537 units (24 ps).
+#. ``U = departure - ov - due - (CODEC_LATENCY << 16)`` modulo 2^48, read as signed. Due times are extended against local time within 2^31 ns, so U keeps its true value for codec latencies below about 2 ms.
 #. If the first flag is set, ``O = U``, theta and T are zero, R stays zero and the flag is cleared. The stream starts at equilibrium and its ratio stays one. O holds the difference between the natural fill and the fill target, which can be far larger than the trim range.
-#. Otherwise ``E = sat32(U - O - theta)``, the difference taken modulo 2^64. ``P = E >>> RATE_KP_SHIFT`` and ``D = E >>> RATE_KI_SHIFT`` update R and the ratio offset exactly as the servo updates I and Y, with the fixed limit of 4,294,967 (1,000 ppm), and ``ratio = 2^32 + offset``. The fill error is ``F = fill - (FILL_TARGET << 16)`` in samples with 16 fraction bits. With ``sh(v, k)`` an arithmetic right shift by k for k of zero or more, and a left shift by -k saturated to 32 bits otherwise, ``T = clamp(T + sh(F, FILL_KI_SHIFT), -M, M)`` and ``theta = clamp(-(T + sh(F, FILL_KP_SHIFT)), -M, M)`` with M = ``FILL_LIMIT``. Lock counting follows the servo with the same thresholds and count.
+#. Otherwise ``E = sat32(U - O - theta)``, the difference taken modulo 2^48 and read as signed. ``P = E >>> RATE_KP_SHIFT`` and ``D = E >>> RATE_KI_SHIFT`` update R and the ratio offset exactly as the servo updates I and Y, with the fixed limit of 4,294,967 (1,000 ppm), and ``ratio = 2^32 + offset``. The fill error is ``F = fill - (FILL_TARGET << 16)`` in samples with 16 fraction bits, where fill is exactly the measurement's own ``fill`` field, never ``status_i``. With ``sh(v, k)`` an arithmetic right shift by k for k of zero or more, and a left shift by -k saturated to 32 bits otherwise, ``T = clamp(T + sh(F, FILL_KI_SHIFT), -M, M)`` and ``theta = clamp(-(T + sh(F, FILL_KP_SHIFT)), -M, M)`` with M = ``FILL_LIMIT``. Lock follows the servo with the same thresholds and ``LOCK_COUNT``, but the runs are counted in measurements of the stream, since the estimator has no tick. Its timestamp loop settles over tens of milliseconds at any packet interval, so a count of measurements never sets its lock time.
 
 So a sample that leaves late raises the ratio and the stream reads faster, and a ring that holds more than its target lowers theta, which does the same.
 
-The estimator finishes a measurement within 300 cycles, waits for the product job and the other streams included, and takes at most one measurement per stream and word-clock period. The servo takes a measurement within 8 cycles, and ticks are at least 16 cycles apart.
+The fill of a stream is its commit index minus its read position, in samples with 16 fraction bits, signed 32 bits. It is sampled in the frame that records a timestamp measurement, after that frame's advance of the read position, and the record carries it as ``bmcr_meas_t.fill``. The stream's ``FILL`` register shows the same sample, so the fill loop and software see one value per measurement.
+
+The estimator holds three measurements, one per resampled stream, and finishes each within 300 cycles, waits for the product job and the other streams included. It therefore takes every measurement as long as no stream sends its next one within 300 cycles of the last, and the scheduler sends at most one per stream and word-clock period (one record per report). With 1-frame packets at 192 kHz a stream has four timestamps per word-clock period, of which one is measured, so the rate loop sees at most one measurement per stream and word-clock period (48 kHz) whatever the packet size. The servo takes a measurement within 8 cycles, and ticks are at least 16 cycles apart.
 
 Codec port and framer
 ---------------------

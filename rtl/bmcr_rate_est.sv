@@ -28,7 +28,10 @@ module bmcr_rate_est
 );
 
   localparam int unsigned HalfW = 32;
+  localparam int unsigned HighW = 16;
   localparam int unsigned WorkW = HalfW + 2;
+  localparam int unsigned Slots = NumStreams - 1;
+  localparam int unsigned SlotIdW = 2;
   localparam int unsigned AdjustW = 24;
   localparam int unsigned FillW = 32;
   localparam int unsigned OperandW = ProdBW;
@@ -97,72 +100,94 @@ module bmcr_rate_est
     assign resampled[s] = status_i[s].state == StPlaying && global_ctl_i.ref_select != StreamW'(s);
   end
 
-  // limit registered, the clamps follow a register write one cycle later
-  logic [HalfW-1:0] fill_limit_q;
+  logic [HalfW-1:0] fill_limit;
 
-  always_ff @(posedge clk_i) begin
-    fill_limit_q <= loop_ctl_i.fill_limit[HalfW-1] ? ErrorMax : loop_ctl_i.fill_limit;
-  end
+  assign fill_limit = loop_ctl_i.fill_limit[HalfW-1] ? ErrorMax : loop_ctl_i.fill_limit;
 
   // sequence
   seq_state_e state_q;
   logic [StreamW-1:0] current_q;
-  logic [StreamW-1:0] last_q;
+  logic [SlotIdW-1:0] current_slot_q;
   logic abandon_q;
   logic busy;
   logic live;
   logic start;
-  logic [StreamW-1:0] pick;
-  logic [NumStreams-1:0] waiting;
-  logic [NumStreams-1:0] full_q;
+  logic [SlotIdW-1:0] pick;
+  logic [Slots-1:0] waiting;
 
   assign busy = state_q != SeqIdle;
   assign live = busy && !abandon_q && resampled[current_q];
 
-  // arrival: departure - due in two halves straight into the slot
+  // slots: at most three streams are resampled and each sends at most one
+  // measurement per word-clock period, so three slots take every measurement
+  logic [Slots-1:0] slot_full_q;
+  logic [StreamW-1:0] slot_stream_q[Slots];
+  logic [HalfW-1:0] slot_low_q[Slots];
+  logic [HighW-1:0] slot_high_q[Slots];
+  logic [Slots-1:0] slot_borrow_q;
+  logic [OperandW-1:0] slot_overshoot_q[Slots];
+  logic signed [FillW-1:0] slot_fill_q[Slots];
+
+  // arrival: departure - due in two halves straight into a free slot
   logic [HalfW:0] arrive_low;
-  logic [HalfW-1:0] arrive_high;
-  logic [PeriodW-1:0] frame_period;
-  logic [NumStreams-1:0] arrive_write;
+  logic [HighW-1:0] arrive_high;
+  logic arrive;
+  logic [Slots-1:0] slot_free;
+  logic [Slots-1:0] arrive_write;
+  logic [NumStreams-1:0] pending;
 
   assign arrive_low = {1'b0, rate_meas_i.departure[HalfW-1:0]} - {1'b0, rate_meas_i.due[HalfW-1:0]};
-  assign arrive_high = rate_meas_i.departure[TimeW-1:HalfW] - rate_meas_i.due[TimeW-1:HalfW];
-  assign frame_period = period_i >> frame_shift(stream_ctl_i[rate_meas_i.stream].rate);
+  assign arrive_high = rate_meas_i.departure[HalfW+HighW-1:HalfW] -
+      rate_meas_i.due[HalfW+HighW-1:HalfW];
+  assign arrive = rate_meas_valid_i && resampled[rate_meas_i.stream];
 
-  logic [HalfW-1:0] slot_low_q[NumStreams];
-  logic [HalfW-1:0] slot_high_q[NumStreams];
-  logic [NumStreams-1:0] slot_borrow_q;
-  logic [OperandW-1:0] slot_overshoot_q[NumStreams];
-  logic [OperandW-1:0] slot_frame_q[NumStreams];
-  logic signed [FillW-1:0] slot_fill_q[NumStreams];
-
-  // a slot is read in place, so it takes no new measurement until it is written
-  for (genvar s = 0; s < NumStreams; s++) begin : g_slot
-    assign arrive_write[s] = rate_meas_valid_i && rate_meas_i.stream == StreamW'(s) &&
-        !full_q[s] && !(busy && current_q == StreamW'(s));
-
-    always_ff @(posedge clk_i) begin
-      if (arrive_write[s]) begin
-        slot_low_q[s]       <= arrive_low[HalfW-1:0];
-        slot_high_q[s]      <= arrive_high;
-        slot_borrow_q[s]    <= arrive_low[HalfW];
-        slot_overshoot_q[s] <= rate_meas_i.overshoot[PosFracW-1:OperandShift];
-        slot_frame_q[s]     <= OperandW'(frame_period >> OperandShift);
-        slot_fill_q[s]      <= status_i[s].fill;
+  // the slot in the sequencer is read in place and stays taken until the end
+  always_comb begin
+    slot_free = ~slot_full_q;
+    if (busy) begin
+      slot_free[current_slot_q] = 1'b0;
+    end
+    arrive_write = '0;
+    for (int k = Slots - 1; k >= 0; k--) begin
+      if (slot_free[k]) begin
+        arrive_write = '0;
+        arrive_write[k] = arrive;
       end
     end
   end
 
-  // round robin among waiting streams
-  always_comb begin
-    waiting = full_q;
-    if (busy) begin
-      waiting[current_q] = 1'b0;
+  for (genvar k = 0; k < Slots; k++) begin : g_slot
+    always_ff @(posedge clk_i) begin
+      if (arrive_write[k]) begin
+        slot_stream_q[k]    <= rate_meas_i.stream;
+        slot_low_q[k]       <= arrive_low[HalfW-1:0];
+        slot_high_q[k]      <= arrive_high;
+        slot_borrow_q[k]    <= arrive_low[HalfW];
+        slot_overshoot_q[k] <= rate_meas_i.overshoot[PosFracW-1:OperandShift];
+        slot_fill_q[k]      <= status_i[rate_meas_i.stream].fill;
+      end
     end
-    pick = last_q;
-    for (int offset = NumStreams; offset >= 1; offset--) begin
-      if (waiting[StreamW'(last_q+StreamW'(offset))]) begin
-        pick = StreamW'(last_q + StreamW'(offset));
+  end
+
+  always_comb begin
+    pending = '0;
+    for (int k = 0; k < Slots; k++) begin
+      if (slot_full_q[k]) begin
+        pending[slot_stream_q[k]] = 1'b1;
+      end
+    end
+  end
+
+  // lowest waiting slot first
+  always_comb begin
+    waiting = slot_full_q;
+    if (busy) begin
+      waiting[current_slot_q] = 1'b0;
+    end
+    pick = '0;
+    for (int k = Slots - 1; k >= 0; k--) begin
+      if (waiting[k]) begin
+        pick = SlotIdW'(k);
       end
     end
   end
@@ -183,7 +208,7 @@ module bmcr_rate_est
 
   // per-stream loop state
   logic [HalfW-1:0] offset_low_q[NumStreams];
-  logic [HalfW-1:0] offset_high_q[NumStreams];
+  logic [HighW-1:0] offset_high_q[NumStreams];
   logic signed [HalfW-1:0] theta_q[NumStreams];
   logic signed [HalfW-1:0] trim_q[NumStreams];
   logic signed [AdjustW-1:0] integral_q[NumStreams];
@@ -216,16 +241,16 @@ module bmcr_rate_est
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= SeqIdle;
-      current_q <= '0;
-      last_q    <= '0;
+      state_q        <= SeqIdle;
+      current_q      <= '0;
+      current_slot_q <= '0;
     end else begin
       unique case (state_q)
         SeqIdle: begin
           if (start) begin
-            state_q   <= SeqRequest;
-            current_q <= pick;
-            last_q    <= pick;
+            state_q        <= SeqRequest;
+            current_q      <= slot_stream_q[pick];
+            current_slot_q <= pick;
           end
         end
         SeqRequest: if (prod_ready_i) state_q <= SeqWait;
@@ -265,10 +290,20 @@ module bmcr_rate_est
     end
   end
 
-  // product job: overshoot times frame period, operands read from the slot
+  // product job: overshoot times frame period; the period is taken when the
+  // sequence starts, which is after the same word-clock edge as the arrival
+  logic [OperandW-1:0] frame_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      frame_q <= OperandW
+          '((period_i >> frame_shift(stream_ctl_i[slot_stream_q[pick]].rate)) >> OperandShift);
+    end
+  end
+
   assign prod_valid_o = state_q == SeqRequest;
-  assign prod_o.a = {1'b0, slot_overshoot_q[current_q]};
-  assign prod_o.b = slot_frame_q[current_q];
+  assign prod_o.a = {1'b0, slot_overshoot_q[current_slot_q]};
+  assign prod_o.b = frame_q;
 
   // bound of the shared comparator
   logic [HalfW-1:0] bound;
@@ -280,7 +315,7 @@ module bmcr_rate_est
     unique case (state_q)
       SeqGood: bound = loop_ctl_i.lock_threshold;
       SeqBad: bound = loop_ctl_i.unlock_threshold;
-      SeqCheckTrim, SeqCheckTheta, SeqClampTrim, SeqClampTheta: bound = fill_limit_q;
+      SeqCheckTrim, SeqCheckTheta, SeqClampTrim, SeqClampTheta: bound = fill_limit;
       default: bound = RatioLimit;
     endcase
   end
@@ -331,7 +366,7 @@ module bmcr_rate_est
     carry_in  = 1'b0;
     unique case (state_q)
       SeqUnderLow: begin
-        operand_x = WorkW'(slot_low_q[current_q]);
+        operand_x = WorkW'(slot_low_q[current_slot_q]);
         operand_y = WorkW'(work_q[HalfW-1:0]);
         subtract  = 1'b1;
         carry_in  = 1'b1;
@@ -355,7 +390,7 @@ module bmcr_rate_est
         carry_in  = 1'b1;
       end
       SeqUnderHigh: begin
-        operand_x = WorkW'(slot_high_q[current_q]);
+        operand_x = WorkW'(slot_high_q[current_slot_q]);
         operand_y = WorkW'({HalfW{overshoot_negative_q}});
         subtract  = 1'b1;
         carry_in  = chain_q[0];
@@ -363,7 +398,7 @@ module bmcr_rate_est
       SeqBorrowHigh: begin
         operand_x = WorkW'(work_q[HalfW-1:0]);
         subtract  = 1'b1;
-        carry_in  = !slot_borrow_q[current_q];
+        carry_in  = !slot_borrow_q[current_slot_q];
       end
       SeqLatencyHigh: begin
         operand_x = WorkW'(work_q[HalfW-1:0]);
@@ -384,7 +419,7 @@ module bmcr_rate_est
         carry_in  = chain_q[3];
       end
       SeqFillIntegral, SeqFillProportional: begin
-        operand_x = WorkW'(slot_fill_q[current_q]);
+        operand_x = WorkW'(slot_fill_q[current_slot_q]);
         operand_y = WorkW'({stream_ctl_i[current_q].fill_target, FracW'(0)});
         subtract  = 1'b1;
         carry_in  = 1'b1;
@@ -395,10 +430,10 @@ module bmcr_rate_est
       end
       SeqClampTrim, SeqClampTheta: begin
         if (over_q) begin
-          operand_x = WorkW'(fill_limit_q);
+          operand_x = WorkW'(fill_limit);
         end else if (under_q) begin
           operand_x = '0;
-          operand_y = WorkW'(fill_limit_q);
+          operand_y = WorkW'(fill_limit);
           subtract  = 1'b1;
           carry_in  = 1'b1;
         end
@@ -427,13 +462,14 @@ module bmcr_rate_est
   assign sum = operand_x + (operand_y ^ {WorkW{subtract}}) + WorkW'(carry_in);
   assign chain_carry = sum[HalfW] ^ operand_x[HalfW] ^ operand_y[HalfW] ^ subtract;
 
-  // E saturated from the high half in work and the low half in keep
+  // E saturated from the high bits in work and the low half in keep; the
+  // differences are kept modulo 2^48, and only the low bits of work count
   logic [HalfW-1:0] error_sat;
 
   always_comb begin
     error_sat = keep_q;
-    if (work_q[HalfW-1:0] != {HalfW{keep_q[HalfW-1]}}) begin
-      error_sat = work_q[HalfW-1] ? ErrorMin : ErrorMax;
+    if (work_q[HighW-1:0] != {HighW{keep_q[HalfW-1]}}) begin
+      error_sat = work_q[HighW-1] ? ErrorMin : ErrorMax;
     end
   end
 
@@ -569,25 +605,28 @@ module bmcr_rate_est
   assign commit = live && state_q == SeqWrite;
   assign done = live && (state_q == SeqWrite || state_q == SeqFirst);
 
+  // a slot empties when its measurement is written or its stream stops
+  for (genvar k = 0; k < Slots; k++) begin : g_slot_full
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        slot_full_q[k] <= 1'b0;
+      end else if (arrive_write[k]) begin
+        slot_full_q[k] <= 1'b1;
+      end else if (!resampled[slot_stream_q[k]]) begin
+        slot_full_q[k] <= 1'b0;
+      end else if (done && current_slot_q == SlotIdW'(k)) begin
+        slot_full_q[k] <= 1'b0;
+      end
+    end
+  end
+
   logic [NumStreams-1:0] outstanding;
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_state
     logic selected;
 
     assign selected = current_q == StreamW'(s);
-    assign outstanding[s] = full_q[s] || arrive_write[s];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        full_q[s] <= 1'b0;
-      end else if (!resampled[s]) begin
-        full_q[s] <= 1'b0;
-      end else if (arrive_write[s]) begin
-        full_q[s] <= 1'b1;
-      end else if (done && selected) begin
-        full_q[s] <= 1'b0;
-      end
-    end
+    assign outstanding[s] = pending[s] || (arrive && rate_meas_i.stream == StreamW'(s));
 
     // offset, trim and fill integrator are loaded by the first measurement
     always_ff @(posedge clk_i) begin
@@ -595,7 +634,7 @@ module bmcr_rate_est
         offset_low_q[s] <= sum[HalfW-1:0];
       end
       if (write_offset_high && selected) begin
-        offset_high_q[s] <= sum[HalfW-1:0];
+        offset_high_q[s] <= sum[HighW-1:0];
       end
       if (write_trim && selected) begin
         trim_q[s] <= sum[HalfW-1:0];
@@ -700,11 +739,14 @@ module bmcr_rate_est
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == SeqWait |-> !prod_valid_o);
 
-  // a stream's measurement is taken before its next one arrives
+  // every measurement of a resampled stream finds a slot, and a stream's
+  // measurement is written before its next one arrives
   a_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rate_meas_valid_i && resampled[rate_meas_i.stream] |->
-      arrive_write[rate_meas_i.stream]);
+      arrive |-> arrive_write != '0 && !pending[rate_meas_i.stream]);
+
+  a_slot_one_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(arrive_write));
 
   // shifts end within their range
   a_shift_range :
@@ -730,8 +772,8 @@ module bmcr_rate_est
   a_trim_clamped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_trim || write_theta |->
-      $signed(sum) <= $signed(WorkW'(fill_limit_q)) &&
-      $signed(sum) >= -$signed(WorkW'(fill_limit_q)));
+      $signed(sum) <= $signed(WorkW'(fill_limit)) &&
+      $signed(sum) >= -$signed(WorkW'(fill_limit)));
   /* verilator lint_on SYNCASYNCNET */
   // verilog_format: on
 `endif

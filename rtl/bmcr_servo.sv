@@ -60,6 +60,13 @@ module bmcr_servo
     logic clamp_output;
   } adder_sel_t;
 
+  // one select per comparator bound other than the limit
+  typedef struct packed {
+    logic half_frame;
+    logic lock;
+    logic unlock;
+  } bound_sel_t;
+
   logic enable;
   logic [HalfW-1:0] limit_q;
   logic [HalfW-1:0] limit_low;
@@ -286,26 +293,29 @@ module bmcr_servo
   logic exceeds;
   logic [HalfW-1:0] clamped;
 
-  always_comb begin
-    compared = work_q;
-    unique case (state_q)
-      SeqCommit: bound = half_frame;
-      SeqTickIntegral: begin
-        compared = WorkW'(fresh_error_q);
-        bound = loop_ctl_i.lock_threshold;
-      end
-      SeqTickIntegrate: begin
-        compared = WorkW'(fresh_error_q);
-        bound = loop_ctl_i.unlock_threshold;
-      end
-      default:   bound = limit_q;
-    endcase
+  // the bound selects are decoded from the next state, like the adder selects
+  bound_sel_t bound_sel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_sel_q <= '0;
+    end else begin
+      bound_sel_q.half_frame <= state_d == SeqCommit;
+      bound_sel_q.lock <= state_d == SeqTickIntegral;
+      bound_sel_q.unlock <= state_d == SeqTickIntegrate;
+    end
   end
 
-  assign negative  = compared[WorkW-1];
+  assign compared = bound_sel_q.lock || bound_sel_q.unlock ? WorkW'(fresh_error_q) : work_q;
+  assign bound = ({HalfW{bound_sel_q.half_frame}} & half_frame) |
+      ({HalfW{bound_sel_q.lock}} & loop_ctl_i.lock_threshold) |
+      ({HalfW{bound_sel_q.unlock}} & loop_ctl_i.unlock_threshold) |
+      ({HalfW{!(bound_sel_q.half_frame || bound_sel_q.lock || bound_sel_q.unlock)}} & limit_q);
+
+  assign negative = compared[WorkW-1];
   assign magnitude = compared ^ {WorkW{negative}};
-  assign exceeds   = magnitude > WorkW'(bound) || (negative && magnitude == WorkW'(bound));
-  assign clamped   = exceeds ? (negative ? limit_low : limit_q) : work_q[HalfW-1:0];
+  assign exceeds = magnitude > WorkW'(bound) || (negative && magnitude == WorkW'(bound));
+  assign clamped = exceeds ? (negative ? limit_low : limit_q) : work_q[HalfW-1:0];
 
   // adder
   logic [WorkW-1:0] operand_x;
@@ -319,11 +329,24 @@ module bmcr_servo
   logic [HalfW-1:0] latency_low;
   logic [HalfW-1:0] latency_high;
 
-  assign latency_low = {global_ctl_i.codec_latency_ns[LatencyShift-1:0], LatencyShift'(0)};
+  assign latency_low  = {global_ctl_i.codec_latency_ns[LatencyShift-1:0], LatencyShift'(0)};
   assign latency_high = HalfW'($signed(global_ctl_i.codec_latency_ns[HalfW-1:LatencyShift]));
 
-  assign windup = (saturated_high_q && !work_q[WorkW-1] && work_q != '0) ||
-      (saturated_low_q && work_q[WorkW-1]);
+  // the integrate step adds D unless the measurement is stale or D winds up;
+  // the gate is decided one step ahead from the D that work takes, to keep it
+  // off the carry chain
+  logic integrate_gate_q;
+
+  assign windup = (saturated_high_q && !shifted_q[ErrorW-1] && shifted_q != '0) ||
+      (saturated_low_q && shifted_q[ErrorW-1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      integrate_gate_q <= 1'b0;
+    end else begin
+      integrate_gate_q <= state_q == SeqTickIntegral && enable && work_fresh_q && !windup;
+    end
+  end
 
   assign keep_wide = WorkW'($signed(keep_q));
 
@@ -336,14 +359,29 @@ module bmcr_servo
       ({WorkW{adder_sel_q.clamp_output}} & work_q);
   assign operand_y = ({WorkW{adder_sel_q.latency_low}} & WorkW'(latency_low)) |
       ({WorkW{adder_sel_q.latency_high}} & WorkW'(latency_high)) |
-      ({WorkW{adder_sel_q.integrate && work_fresh_q && !windup}} & work_q) |
+      ({WorkW{integrate_gate_q}} & work_q) |
       ({WorkW{adder_sel_q.add_output}} & work_q) |
       ({WorkW{adder_sel_q.clamp_output}} & WorkW'(shifted_q));
   assign carry_in = adder_sel_q.latency_low || (adder_sel_q.borrow_high && !meas_borrow_q) ||
       (adder_sel_q.latency_high && chain_q) || adder_sel_q.clamp_output;
 
   assign subtract = subtract_q;
-  assign sum = operand_x + (operand_y ^ {WorkW{subtract}}) + WorkW'(carry_in);
+  // carry select at the middle: the upper half is summed for both carries, so
+  // the ripple through the operand selects fits the cycle
+  localparam int unsigned LowerW = WorkW / 2;
+  localparam int unsigned UpperW = WorkW - LowerW;
+
+  logic [ WorkW-1:0] addend;
+  logic [  LowerW:0] sum_lower;
+  logic [UpperW-1:0] sum_upper_zero;
+  logic [UpperW-1:0] sum_upper_one;
+
+  assign addend = operand_y ^ {WorkW{subtract}};
+  assign sum_lower = {1'b0, operand_x[LowerW-1:0]} + {1'b0, addend[LowerW-1:0]} +
+      (LowerW + 1)'(carry_in);
+  assign sum_upper_zero = operand_x[WorkW-1:LowerW] + addend[WorkW-1:LowerW];
+  assign sum_upper_one = operand_x[WorkW-1:LowerW] + addend[WorkW-1:LowerW] + 1'b1;
+  assign sum = {sum_lower[LowerW] ? sum_upper_one : sum_upper_zero, sum_lower[LowerW-1:0]};
   assign chain_carry = sum[HalfW] ^ operand_x[HalfW] ^ operand_y[HalfW] ^ subtract;
 
   // E saturated from the high half in work and the low half in keep
@@ -384,8 +422,9 @@ module bmcr_servo
     end
   end
 
-  // lock counting; one count serves both kinds, since a good error clears the
-  // bad count and a bad one the good count
+  // lock counting over ticks; one count serves both kinds, since a good error
+  // clears the bad count and a bad one the good count, and a tick without a
+  // measurement extends the current run
   logic [CountW-1:0] good_count;
   logic [CountW-1:0] bad_count;
   logic [CountW-1:0] count_next;
@@ -476,6 +515,8 @@ module bmcr_servo
         end else if (update) begin
           count_q     <= count_next;
           count_bad_q <= !good_q;
+        end else if (count_q != '0 && count_q != '1) begin
+          count_q <= count_q + 1'b1;
         end
       end
     end
@@ -610,6 +651,14 @@ module bmcr_servo
           integrate: state_q == SeqTickIntegrate,
           add_output: state_q == SeqTickOutput,
           clamp_output: state_q == SeqTickClampOutput
+      });
+
+  a_bound_sel_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bound_sel_q == bound_sel_t'{
+          half_frame: state_q == SeqCommit,
+          lock: state_q == SeqTickIntegral,
+          unlock: state_q == SeqTickIntegrate
       });
 
   a_subtract_state :

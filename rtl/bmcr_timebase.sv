@@ -27,8 +27,9 @@ module bmcr_timebase
   localparam int unsigned BoundW = AdvW + 1;
   localparam int unsigned ToleranceShift = 4;
   localparam logic [TimeW-1:0] TickUnits = TimeW'(TickNs) << FracW;
-  // the tick grid lies within a tick of local time, so it is kept modulo 2^32 ns
-  localparam int unsigned GridW = HalfW + FracW;
+  // the tick grid lies within about a tick (2^33 units) of local time, so it is
+  // kept modulo 2^36 units
+  localparam int unsigned GridW = HalfW + 4;
   localparam int unsigned GridUpperW = GridW - HalfW;
   localparam int unsigned SettleCycles = 3;
   localparam int unsigned SettleW = 2;
@@ -52,22 +53,23 @@ module bmcr_timebase
 
   assign now_o = now_q;
 
-  // advance, split at bit 32
-  logic [LocalTimeW-1:0] last_q;
-  logic [    UpperW-1:0] last_upper_next_q;
-  logic                  last_valid_q;
-  logic [       HalfW:0] low_diff;
-  logic                  upper_same;
-  logic                  upper_next;
-
-  assign low_diff   = {1'b0, now_q[HalfW-1:0]} - {1'b0, last_q[HalfW-1:0]};
-  assign upper_same = now_q[LocalTimeW-1:HalfW] == last_q[LocalTimeW-1:HalfW];
-  assign upper_next = now_q[LocalTimeW-1:HalfW] == last_upper_next_q;
-
-  logic [ AdvW-1:0] adv_a_q;
-  logic             adv_a_short_q;
-  logic             adv_a_valid_q;
+  // advance, split at bit 32; the upper halves are compared as the time comes in
   logic [GridW-1:0] sample_a_q;
+  logic             last_valid_q;
+  logic [  HalfW:0] low_diff;
+  logic             upper_same_q;
+  logic             upper_next_q;
+
+  assign low_diff = {1'b0, now_q[HalfW-1:0]} - {1'b0, sample_a_q[HalfW-1:0]};
+
+  always_ff @(posedge clk_i) begin
+    upper_same_q <= time_i[LocalTimeW-1:HalfW] == now_q[LocalTimeW-1:HalfW];
+    upper_next_q <= time_i[LocalTimeW-1:HalfW] == UpperW'(now_q[LocalTimeW-1:HalfW] + 1'b1);
+  end
+
+  logic [AdvW-1:0] adv_a_q;
+  logic            adv_a_short_q;
+  logic            adv_a_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -80,20 +82,16 @@ module bmcr_timebase
   end
 
   always_ff @(posedge clk_i) begin
-    last_q            <= now_q;
-    last_upper_next_q <= now_q[LocalTimeW-1:HalfW] + 1'b1;
-    adv_a_q           <= low_diff[AdvW-1:0];
-    adv_a_short_q     <= low_diff[HalfW] ? upper_next : upper_same;
-    sample_a_q        <= now_q[GridW-1:0];
+    adv_a_q       <= low_diff[AdvW-1:0];
+    adv_a_short_q <= low_diff[HalfW] ? upper_next_q : upper_same_q;
+    sample_a_q    <= now_q[GridW-1:0];
   end
 
-  // window of the advance if it becomes the increment
-  logic [  AdvW-1:0] adv_b_q;
-  logic [BoundW-1:0] low_bound_b_q;
-  logic [BoundW-1:0] high_bound_b_q;
-  logic              adv_b_short_q;
-  logic              adv_b_valid_q;
-  logic [ GridW-1:0] sample_b_q;
+  // advance judged against the window of the increment
+  logic [ AdvW-1:0] adv_b_q;
+  logic             adv_b_short_q;
+  logic             adv_b_valid_q;
+  logic [GridW-1:0] sample_b_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,11 +102,9 @@ module bmcr_timebase
   end
 
   always_ff @(posedge clk_i) begin
-    adv_b_q        <= adv_a_q;
-    low_bound_b_q  <= {1'b0, adv_a_q} - {1'b0, adv_a_q >> ToleranceShift};
-    high_bound_b_q <= {1'b0, adv_a_q} + {1'b0, adv_a_q >> ToleranceShift};
-    adv_b_short_q  <= adv_a_short_q;
-    sample_b_q     <= sample_a_q[GridW-1:0];
+    adv_b_q       <= adv_a_q;
+    adv_b_short_q <= adv_a_short_q;
+    sample_b_q    <= sample_a_q;
   end
 
   // step decision
@@ -137,8 +133,8 @@ module bmcr_timebase
       if (adv_b_valid_q && !step) begin
         increment_valid_q <= 1'b1;
         increment_q       <= adv_b_q;
-        low_bound_q       <= low_bound_b_q;
-        high_bound_q      <= high_bound_b_q;
+        low_bound_q       <= {1'b0, adv_b_q} - {1'b0, adv_b_q >> ToleranceShift};
+        high_bound_q      <= {1'b0, adv_b_q} + {1'b0, adv_b_q >> ToleranceShift};
       end
     end
   end
@@ -153,7 +149,7 @@ module bmcr_timebase
   logic            wclk_sync;
   logic            wclk_last_q;
   logic            wclk_rise;
-  logic [AdvW-1:0] latency_q;
+  logic [AdvW-1:0] latency;
 
   bmcr_sync u_wclk_sync (
       .clk_i (clk_i),
@@ -172,9 +168,7 @@ module bmcr_timebase
 
   assign wclk_rise = wclk_sync && !wclk_last_q;
 
-  always_ff @(posedge clk_i) begin
-    latency_q <= increment_q >> 1;
-  end
+  assign latency   = increment_q >> 1;
 
   // edge timestamp: low half, then high half and period
   logic             stamp_low_valid_q;
@@ -184,7 +178,7 @@ module bmcr_timebase
   logic             stamp_valid_q;
   logic [  HalfW:0] stamp_low_diff;
 
-  assign stamp_low_diff = {1'b0, now_q[HalfW-1:0]} - {1'b0, latency_q};
+  assign stamp_low_diff = {1'b0, now_q[HalfW-1:0]} - {1'b0, latency};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
