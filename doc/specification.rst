@@ -429,10 +429,12 @@ While the reference plays, a produced frame whose read index equals the queue he
 
 For a resampled stream, the frame in which floor(x) first reaches or passes the head's index records the due time, f and the overshoot, which is x minus that index with 32 fraction bits, and pops the head. Its report gives ``rate_meas_o`` in the same way.
 
-Status
-~~~~~~
+Fill
+~~~~
 
-``status_o[s].fill`` is the commit index minus the read position in samples with 16 fraction bits. ``status_o[s].ratio`` is ``ratio_i[s]``.
+The fill of a stream is ``commit_index * 2^16 - floor(n * 2^16)`` for the read position n (i of the reference, x of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in every frame that records a measurement, from the commit index as the frame is prepared and the read position of that frame before its advance. The record carries the sample to ``ref_meas_o.fill`` or ``rate_meas_o.fill``, and the rate estimator's fill loop uses ``rate_meas_o.fill``.
+
+``status_o[s].fill`` holds the latest sample of stream s and is zero while the stream is not playing. ``status_o[s].ratio`` is ``ratio_i[s]``.
 
 Resampler
 ---------

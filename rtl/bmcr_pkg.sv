@@ -13,14 +13,14 @@ package bmcr_pkg;
   } bmcr_cfg_t;
 
   localparam bmcr_cfg_t BmcrDefaultCfg = '{
-    num_streams: 4,
-    buf_words: 12288,
-    coef_words: 4096,
-    taps: 64,
-    phases: 128,
-    fifo_depth: 16,
-    ts_depth: 32,
-    max_slots: 16
+      num_streams: 4,
+      buf_words: 12288,
+      coef_words: 4096,
+      taps: 64,
+      phases: 128,
+      fifo_depth: 16,
+      ts_depth: 32,
+      max_slots: 16
   };
 
   // widths
@@ -246,6 +246,7 @@ package bmcr_pkg;
     bmcr_time_t departure;
     bmcr_time_t due;
     logic [PosFracW-1:0] overshoot;
+    logic signed [31:0] fill;
   } bmcr_meas_t;
 
   // events, per stream
@@ -266,15 +267,15 @@ package bmcr_pkg;
   typedef struct packed {
     bmcr_stream_state_e state;
     logic signed [31:0] fill;
-    logic [RatioW-1:0] ratio;
+    logic [RatioW-1:0]  ratio;
   } bmcr_stream_status_t;
 
   // helpers
   function automatic int unsigned frames_per_group(bmcr_rate_e rate);
     case (rate)
-      Rate96k: return 2;
+      Rate96k:  return 2;
       Rate192k: return 4;
-      default: return 1;
+      default:  return 1;
     endcase
   endfunction
 

@@ -85,6 +85,7 @@ module bmcr_sched
   logic [FrameW-1:0] meas_shift[NumStreams];
   logic [DueW-1:0] meas_due[NumStreams];
   logic [PosFracW-1:0] meas_overshoot[NumStreams];
+  logic signed [ErrorW-1:0] meas_fill[NumStreams];
   logic [NumStreams-1:0] meas_ref;
   logic [NumStreams-1:0] meas_ready;
   logic [NumStreams-1:0] ref_take;
@@ -104,6 +105,7 @@ module bmcr_sched
   logic prep_in_gap_q;
   logic prep_head_pass_q;
   logic prep_head_equal_q;
+  logic signed [ErrorW-1:0] prep_fill_q;
   logic [NumStreams-1:0] look_ahead_q;
   logic [PosW-1:0] pos[NumStreams];
   logic [NumStreams-1:0] resampled;
@@ -145,6 +147,7 @@ module bmcr_sched
         .prep_in_gap_i    (prep_in_gap_q),
         .prep_head_pass_i (prep_head_pass_q),
         .prep_head_equal_i(prep_head_equal_q),
+        .prep_fill_i      (prep_fill_q),
         .look_ahead_i     (look_ahead_q[s]),
         .pos_o            (pos[s]),
         .resampled_o      (resampled[s]),
@@ -168,11 +171,13 @@ module bmcr_sched
         .meas_shift_o     (meas_shift[s]),
         .meas_due_o       (meas_due[s]),
         .meas_overshoot_o (meas_overshoot[s]),
+        .meas_fill_o      (meas_fill[s]),
         .meas_ref_o       (meas_ref[s]),
         .meas_ready_i     (meas_ready[s]),
         .port_ctl_o       (port_ctl_o[s]),
         .play_o           (play_o[s]),
         .state_o          (state[s]),
+        .status_fill_o    (status_o[s].fill),
         .evt_o            (evt_o[s])
     );
   end
@@ -204,6 +209,7 @@ module bmcr_sched
       .meas_shift_i     (meas_shift),
       .meas_due_i       (meas_due),
       .meas_overshoot_i (meas_overshoot),
+      .meas_fill_i      (meas_fill),
       .meas_ref_i       (meas_ref),
       .meas_ready_o     (meas_ready),
       .ref_meas_valid_o (ref_meas_valid_o),
@@ -377,6 +383,39 @@ module bmcr_sched
     end
   end
 
+  // fill of the frame, commit index minus the read position, saturated to 16 integer bits
+  localparam logic [IndexW-1:0] FillMax = IndexW'(2 ** (IndexW - FracW - 1) - 1);
+
+  logic [FracW-1:0] prep_frac;
+  logic [IndexW-1:0] fill_whole_q;
+  logic [FracW-1:0] fill_frac_q;
+  logic fill_high;
+  logic fill_low;
+
+  assign prep_frac = pos[prep_sel_q][PosFracW-1:PosFracW-FracW];
+
+  always_ff @(posedge clk_i) begin
+    if (prep_stage_q == PrepClamp) begin
+      fill_whole_q <= ahead_q - (prep_resampled_q ? Window : '0) - IndexW'(prep_frac != '0);
+      fill_frac_q  <= -prep_frac;
+    end
+  end
+
+  assign fill_high = !fill_whole_q[IndexW-1] && (fill_whole_q > FillMax);
+  assign fill_low  = fill_whole_q[IndexW-1] && (fill_whole_q < ~FillMax);
+
+  always_ff @(posedge clk_i) begin
+    if (prep_stage_q == PrepSlot) begin
+      if (fill_high) begin
+        prep_fill_q <= {1'b0, {(ErrorW - 1) {1'b1}}};
+      end else if (fill_low) begin
+        prep_fill_q <= {1'b1, {(ErrorW - 1) {1'b0}}};
+      end else begin
+        prep_fill_q <= {fill_whole_q[ErrorW-FracW-1:0], fill_frac_q};
+      end
+    end
+  end
+
   // a window inside the ring lies at most two ring lengths behind the commit slot
   logic signed [RawW-1:0] raw_once;
   logic [SlotW-1:0] raw_twice;
@@ -406,11 +445,10 @@ module bmcr_sched
     end
   end
 
-  // fill level and look-ahead, one stream a cycle
+  // look-ahead, one stream a cycle
   logic [StreamW-1:0] fill_sel_q;
   logic signed [FillW-1:0] fill_diff;
   logic signed [FillW-1:0] look_ahead_floor;
-  logic [ErrorW-1:0] fill_q[NumStreams];
 
   assign fill_diff = {pub_i[fill_sel_q].commit_index, FracW'(0)}
       - pos[fill_sel_q][PosW-1:PosFracW-FracW];
@@ -422,29 +460,16 @@ module bmcr_sched
     if (!rst_ni) begin
       fill_sel_q   <= '0;
       look_ahead_q <= '0;
-      for (int s = 0; s < NumStreams; s++) begin
-        fill_q[s] <= '0;
-      end
     end else begin
       fill_sel_q <= fill_sel_q + 1'b1;
 
       // at least so many whole samples lie ahead of the read position
       look_ahead_q[fill_sel_q] <= fill_diff > look_ahead_floor;
-      if (state[fill_sel_q] != StPlaying) begin
-        fill_q[fill_sel_q] <= '0;
-      end else if (fill_diff >= $signed(FillW'(1) << (ErrorW - 1))) begin
-        fill_q[fill_sel_q] <= 32'h7fff_ffff;
-      end else if (fill_diff < -$signed(FillW'(1) << (ErrorW - 1))) begin
-        fill_q[fill_sel_q] <= 32'h8000_0000;
-      end else begin
-        fill_q[fill_sel_q] <= ErrorW'(fill_diff);
-      end
     end
   end
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_status
     assign status_o[s].state = state[s];
-    assign status_o[s].fill  = fill_q[s];
     assign status_o[s].ratio = ratio_i[s];
   end
 

@@ -28,6 +28,7 @@ module bmcr_sched_meas
     input  logic        [    FrameW-1:0] meas_shift_i     [NumStreams],
     input  logic        [      DueW-1:0] meas_due_i       [NumStreams],
     input  logic        [  PosFracW-1:0] meas_overshoot_i [NumStreams],
+    input  logic signed [    ErrorW-1:0] meas_fill_i      [NumStreams],
     input  logic        [NumStreams-1:0] meas_ref_i,
     output logic        [NumStreams-1:0] meas_ready_o,
     output logic                         ref_meas_valid_o,
@@ -392,6 +393,7 @@ module bmcr_sched_meas
   assign meas.departure = {acc_high_q, acc_low_q};
   assign meas.due = {meas_due_i[stream_q], FracW'(0)};
   assign meas.overshoot = meas_overshoot_i[stream_q];
+  assign meas.fill = meas_fill_i[stream_q];
   assign ref_meas_o = meas;
   assign rate_meas_o = meas;
 

@@ -37,6 +37,7 @@ module bmcr_sched_play
     input  logic                              prep_in_gap_i,
     input  logic                              prep_head_pass_i,
     input  logic                              prep_head_equal_i,
+    input  logic signed        [  ErrorW-1:0] prep_fill_i,
     input  logic                              look_ahead_i,
     output logic               [    PosW-1:0] pos_o,
     output logic                              resampled_o,
@@ -60,11 +61,13 @@ module bmcr_sched_play
     output logic               [  FrameW-1:0] meas_shift_o,
     output logic               [    DueW-1:0] meas_due_o,
     output logic               [PosFracW-1:0] meas_overshoot_o,
+    output logic signed        [  ErrorW-1:0] meas_fill_o,
     output logic                              meas_ref_o,
     input  logic                              meas_ready_i,
     output bmcr_port_ctl_t                    port_ctl_o,
     output bmcr_play_pub_t                    play_o,
     output bmcr_stream_state_e                state_o,
+    output logic signed        [  ErrorW-1:0] status_fill_o,
     output bmcr_sched_evt_t                   evt_o
 );
 
@@ -143,7 +146,11 @@ module bmcr_sched_play
   logic [DueW-1:0] record_due_q;
   logic [PosFracW-1:0] record_overshoot_q;
   logic record_ref_q;
+  logic signed [ErrorW-1:0] record_fill_q;
+  logic record_fill_late_q;
   logic meas_pending_q;
+  logic signed [ErrorW-1:0] frame_fill_q;
+  logic signed [ErrorW-1:0] status_fill_q;
 
   // frame descriptor
   logic desc_job_q;
@@ -608,6 +615,7 @@ module bmcr_sched_play
       desc_slot_q <= prep_slot_i;
       desc_first_tap_q <= prep_first_tap_i;
       desc_end_tap_q <= prep_end_tap_i;
+      frame_fill_q <= prep_fill_i;
     end else if ((frame_q == FrIssue) && grant_i) begin
       desc_ring_base_q <= desc_ring_base_q + ctl_i.depth;
     end
@@ -638,6 +646,9 @@ module bmcr_sched_play
       record_due_q <= '0;
       record_overshoot_q <= '0;
       record_ref_q <= 1'b0;
+      record_fill_q <= '0;
+      record_fill_late_q <= 1'b0;
+      status_fill_q <= '0;
       meas_pending_q <= 1'b0;
     end else begin
       if (meas_ready_i) begin
@@ -660,15 +671,32 @@ module bmcr_sched_play
         record_due_q <= head_i.due_ns;
         record_overshoot_q <= (align_start_now || is_ref_q) ? '0 : pos_q[PosFracW-1:0];
         record_ref_q <= is_ref_q;
+        record_fill_q <= frame_fill_q;
+        record_fill_late_q <= align_start_now;
+        if (!align_start_now) begin
+          status_fill_q <= frame_fill_q;
+        end
+      end
+
+      // an alignment records before its frame is prepared, so its fill follows
+      if ((frame_q == FrPrep) && prep_done_i && record_fill_late_q) begin
+        record_fill_q <= prep_fill_i;
+        record_fill_late_q <= 1'b0;
+        status_fill_q <= prep_fill_i;
+      end
+      if (state_q != StPlaying) begin
+        status_fill_q <= '0;
       end
     end
   end
 
-  assign meas_valid_o = meas_pending_q;
+  assign meas_valid_o = meas_pending_q && !record_fill_late_q;
   assign meas_frame_o = record_frame_q;
   assign meas_shift_o = record_shift_q;
   assign meas_due_o = record_due_q;
   assign meas_overshoot_o = record_overshoot_q;
+  assign meas_fill_o = record_fill_q;
+  assign status_fill_o = status_fill_q;
   assign meas_ref_o = record_ref_q;
 
   // tail, horizon and events
