@@ -35,8 +35,10 @@ module bmcr_rate_est
   localparam int unsigned AdjustW = 24;
   localparam int unsigned FillW = 32;
   localparam int unsigned OperandW = ProdBW;
-  localparam int unsigned OperandShift = 9;
-  localparam int unsigned ProductShift = 14;
+  localparam int unsigned OvershootW = PosFracW + 2;
+  localparam int unsigned OvershootShift = 10;
+  localparam int unsigned FrameShift = 9;
+  localparam int unsigned ProductShift = 13;
   localparam int unsigned CountW = 8;
   localparam int unsigned FillShiftW = 6;
   localparam int unsigned ShiftCountW = 6;
@@ -141,6 +143,11 @@ module bmcr_rate_est
       rate_meas_i.due[HalfW+HighW-1:HalfW];
   assign arrive = rate_meas_valid_i && resampled[rate_meas_i.stream];
 
+  // the overshoot lies in [0, 2) samples, so its top bit is never set
+  logic [OvershootW-1:0] overshoot;
+
+  assign overshoot = OvershootW'(rate_meas_i.overshoot);
+
   // the slot in the sequencer is read in place and stays taken until the end
   always_comb begin
     slot_free = ~slot_full_q;
@@ -163,8 +170,8 @@ module bmcr_rate_est
         slot_low_q[k]       <= arrive_low[HalfW-1:0];
         slot_high_q[k]      <= arrive_high;
         slot_borrow_q[k]    <= arrive_low[HalfW];
-        slot_overshoot_q[k] <= rate_meas_i.overshoot[PosFracW-1:OperandShift];
-        slot_fill_q[k]      <= status_i[rate_meas_i.stream].fill;
+        slot_overshoot_q[k] <= overshoot[OvershootW-2:OvershootShift];
+        slot_fill_q[k]      <= rate_meas_i.fill;
       end
     end
   end
@@ -297,7 +304,7 @@ module bmcr_rate_est
   always_ff @(posedge clk_i) begin
     if (start) begin
       frame_q <= OperandW
-          '((period_i >> frame_shift(stream_ctl_i[slot_stream_q[pick]].rate)) >> OperandShift);
+          '((period_i >> frame_shift(stream_ctl_i[slot_stream_q[pick]].rate)) >> FrameShift);
     end
   end
 
@@ -709,7 +716,7 @@ module bmcr_rate_est
   assign lock_change_o = lock_change_q;
   assign phase_error_o = phase_error_q;
 
-  // fields that belong to the servo
+  // fields that belong to the servo, and bits below the operands
   logic unused_inputs;
 
   assign unused_inputs = ^{
@@ -720,7 +727,9 @@ module bmcr_rate_est
     loop_ctl_i.holdover_ticks,
     loop_ctl_i.freq_limit,
     global_ctl_i.enable,
-    prod_rsp_i[ProductShift-1:0]
+    prod_rsp_i[ProductShift-1:0],
+    overshoot[OvershootW-1],
+    overshoot[OvershootShift-1:0]
   };
 
 `ifndef SYNTHESIS
@@ -744,6 +753,9 @@ module bmcr_rate_est
   a_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       arrive |-> arrive_write != '0 && !pending[rate_meas_i.stream]);
+
+  a_slot_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) current_slot_q < SlotIdW'(Slots));
 
   a_slot_one_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(arrive_write));

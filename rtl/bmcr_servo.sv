@@ -601,6 +601,7 @@ module bmcr_servo
   assign unused_inputs = ^{
     ref_meas_i.stream,
     ref_meas_i.overshoot,
+    ref_meas_i.fill,
     loop_ctl_i.rate_kp_shift,
     loop_ctl_i.rate_ki_shift,
     loop_ctl_i.fill_kp_shift,
