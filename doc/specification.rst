@@ -109,7 +109,7 @@ Before the plan, ``make synth`` gave 50,583 cells. About 2,100 of the 2,962 cell
      - 6,200
    * - rate estimator
      - 6,218
-     - Per-stream loop state in one register array, read and written once per measurement, and every width cut to what the loop arithmetic needs.
+     - Per-stream loop state in one register array, read and written once per measurement, and every width cut to what the loop arithmetic needs. Three measurement slots instead of four, U and O kept modulo 2^48 and the frame period taken when a measurement starts. ``make synth`` gave 5,400 cells with 1,262 registers, over the budget, because the loop state of the four streams alone holds 828 flops, about 2,500 cells with their enables and output inverters.
      - 4,600
    * - resampler
      - 3,424
@@ -117,11 +117,11 @@ Before the plan, ``make synth`` gave 50,583 cells. About 2,100 of the 2,962 cell
      - 3,400
    * - servo
      - 2,181
-     - lock qualified over elapsed ticks
+     - Lock qualified over elapsed ticks, and the adder and comparator selects registered with a carry-select adder for timing. ``make synth`` gave 2,268 cells with 413 registers.
      - 2,300
    * - time base
      - 2,104
-     - widths of the stored edge and tick times cut to what their comparisons need
+     - Widths of the stored edge and tick times cut to what their comparisons need: the tick grid modulo 2^36 units, the upper halves of local time compared as they arrive, and no copy of the latency or of the step window. ``make synth`` gave 1,703 cells with 575 registers.
      - 2,000
    * - framer and reset synchronizers
      - 44
@@ -259,7 +259,7 @@ The increment is the last advance of local time that was not a step. An advance 
 
 A rising edge of the synchronized word clock is timestamped with the registered local time of the cycle in which the edge is detected, minus the mean latency from the pin to that cycle. The latency is L + 1/2 increments, where L is the number of whole cycles between the synchronizer's first flop and the detection cycle, and it is formed by shifts and adds of the increment.
 
-The tick grid is anchored at the first local time after reset or after a step, and ``tick_o`` pulses in the first cycle whose local time has reached the next grid point, which then moves on by 125,000 ns.
+The tick grid is anchored at the first local time after reset or after a step, and ``tick_o`` pulses in the first cycle whose local time has reached the next grid point, which then moves on by 125,000 ns. Because the next grid point never lies more than about one tick from local time, the grid and the samples it is compared with are kept modulo 2^36 of the time unit (about 1.05 ms), and the comparison is made on the sign of their 36-bit difference.
 
 Scheduler
 ---------
@@ -608,7 +608,7 @@ One datapath serves the four streams in turn. Each stream has a ratio integrator
 A measurement of stream s is handled as follows:
 
 #. The overshoot, which lies in [0, 2) samples, is turned into time by one product job: ``a = {0, overshoot[32:10]}`` (24 bits) and ``b = frame_period >> 9`` (23 bits), where the frame period is ``period_i`` shifted right by log2 of the stream's frames per group, and ``ov = (a * b) >>> 13`` in 2^-16 ns. ``period_i`` and the stream's rate are taken when the estimator starts the measurement, which is less than 300 cycles after it arrived and so after the same word-clock edge. For a frame period below 2^31 (a word clock above 30.5 kHz) ov is nonnegative and lies below the exact product of overshoot and frame period by less than 1,537 units (24 ps).
-#. ``U = departure - ov - due - (CODEC_LATENCY << 16)`` modulo 2^48, read as signed. Due times are extended against local time within 2^31 ns, so U keeps its true value for codec latencies below about 2 ms.
+#. ``U = departure - ov - due - (CODEC_LATENCY << 16)`` modulo 2^48, read as signed. Due times are extended against local time within 2^31 ns, late packets are dropped and a ring holds far less than a second of audio, so U keeps its true value for any codec latency below one second.
 #. If the first flag is set, ``O = U``, theta and T are zero, R stays zero and the flag is cleared. The stream starts at equilibrium and its ratio stays one. O holds the difference between the natural fill and the fill target, which can be far larger than the trim range.
 #. Otherwise ``E = sat32(U - O - theta)``, the difference taken modulo 2^48 and read as signed. ``P = E >>> RATE_KP_SHIFT`` and ``D = E >>> RATE_KI_SHIFT`` update R and the ratio offset exactly as the servo updates I and Y, with the fixed limit of 4,294,967 (1,000 ppm), and ``ratio = 2^32 + offset``. The fill error is ``F = fill - (FILL_TARGET << 16)`` in samples with 16 fraction bits, where fill is exactly the measurement's own ``fill`` field, never ``status_i``. With ``sh(v, k)`` an arithmetic right shift by k for k of zero or more, and a left shift by -k saturated to 32 bits otherwise, ``T = clamp(T + sh(F, FILL_KI_SHIFT), -M, M)`` and ``theta = clamp(-(T + sh(F, FILL_KP_SHIFT)), -M, M)`` with M = ``FILL_LIMIT``. Lock follows the servo with the same thresholds and ``LOCK_COUNT``, but the runs are counted in measurements of the stream, since the estimator has no tick. Its timestamp loop settles over tens of milliseconds at any packet interval, so a count of measurements never sets its lock time.
 
