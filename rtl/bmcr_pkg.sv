@@ -51,6 +51,7 @@ package bmcr_pkg;
   localparam int unsigned InterpW = 16;
   localparam int unsigned PosFracW = 32;
   localparam int unsigned PosW = IndexW + PosFracW;
+  localparam int unsigned OvershootW = PosFracW + 2;
   localparam int unsigned RatioW = 34;
   localparam int unsigned TapW = 7;
   localparam int unsigned ShiftW = 5;
@@ -245,7 +246,7 @@ package bmcr_pkg;
     logic [StreamW-1:0] stream;
     bmcr_time_t departure;
     bmcr_time_t due;
-    logic [PosFracW-1:0] overshoot;
+    logic [OvershootW-1:0] overshoot;
     logic signed [31:0] fill;
   } bmcr_meas_t;
 

@@ -84,7 +84,7 @@ module bmcr_sched
   logic [FrameW-1:0] meas_frame[NumStreams];
   logic [FrameW-1:0] meas_shift[NumStreams];
   logic [DueW-1:0] meas_due[NumStreams];
-  logic [PosFracW-1:0] meas_overshoot[NumStreams];
+  logic [OvershootW-1:0] meas_overshoot[NumStreams];
   logic signed [ErrorW-1:0] meas_fill[NumStreams];
   logic [NumStreams-1:0] meas_ref;
   logic [NumStreams-1:0] meas_ready;
@@ -105,6 +105,10 @@ module bmcr_sched
   logic prep_in_gap_q;
   logic prep_head_pass_q;
   logic prep_head_equal_q;
+  logic prep_head_near_q;
+  logic prep_head_stale_q;
+  logic [OvershootW-PosFracW-1:0] prep_head_whole_q;
+  logic [TsIndexW-1:0] start_index[NumStreams];
   logic signed [ErrorW-1:0] prep_fill_q;
   logic [NumStreams-1:0] look_ahead_q;
   logic [PosW-1:0] pos[NumStreams];
@@ -147,6 +151,10 @@ module bmcr_sched
         .prep_in_gap_i    (prep_in_gap_q),
         .prep_head_pass_i (prep_head_pass_q),
         .prep_head_equal_i(prep_head_equal_q),
+        .prep_head_near_i (prep_head_near_q),
+        .prep_head_stale_i(prep_head_stale_q),
+        .prep_head_whole_i(prep_head_whole_q),
+        .start_index_o    (start_index[s]),
         .prep_fill_i      (prep_fill_q),
         .look_ahead_i     (look_ahead_q[s]),
         .pos_o            (pos[s]),
@@ -289,6 +297,7 @@ module bmcr_sched
   logic [IndexHalfW:0] gap_start_half;
   logic [IndexHalfW:0] gap_end_half;
   logic [TsIndexW-1:0] head_diff;
+  logic [TsIndexW-1:0] head_start_diff;
   logic [IndexW-1:0] ahead_q;
   logic [IndexW-1:0] behind_q;
   logic [IndexHalfW-1:0] gap_start_low_q;
@@ -319,6 +328,7 @@ module bmcr_sched
   assign gap_start_half = half_difference(prep_index, prep_pub.gap_start, high, borrow_q[2]);
   assign gap_end_half = half_difference(prep_index, prep_pub.gap_end, high, borrow_q[3]);
   assign head_diff = prep_index[TsIndexW-1:0] - ts_head_i[prep_sel_q].index;
+  assign head_start_diff = ts_head_i[prep_sel_q].index - start_index[prep_sel_q];
 
   // from gap_start - 24 up to gap_end, exclusive
   assign gap_near = (gap_start_half[IndexHalfW-1:0] == '1)
@@ -339,6 +349,9 @@ module bmcr_sched
       prep_resampled_q <= resampled[prep_sel_q];
       prep_head_pass_q <= head_ready[prep_sel_q] && !head_diff[TsIndexW-1];
       prep_head_equal_q <= head_diff == '0;
+      prep_head_near_q <= head_diff[TsIndexW-1:OvershootW-PosFracW] == '0;
+      prep_head_stale_q <= head_start_diff[TsIndexW-1];
+      prep_head_whole_q <= head_diff[OvershootW-PosFracW-1:0];
     end
     if (prep_stage_q == PrepHigh) begin
       ahead_q[IndexW-1:IndexHalfW] <= ahead_half[IndexHalfW-1:0];

@@ -27,7 +27,7 @@ module bmcr_sched_meas
     input  logic        [    FrameW-1:0] meas_frame_i     [NumStreams],
     input  logic        [    FrameW-1:0] meas_shift_i     [NumStreams],
     input  logic        [      DueW-1:0] meas_due_i       [NumStreams],
-    input  logic        [  PosFracW-1:0] meas_overshoot_i [NumStreams],
+    input  logic        [OvershootW-1:0] meas_overshoot_i [NumStreams],
     input  logic signed [    ErrorW-1:0] meas_fill_i      [NumStreams],
     input  logic        [NumStreams-1:0] meas_ref_i,
     output logic        [NumStreams-1:0] meas_ready_o,

@@ -6,69 +6,73 @@ module bmcr_sched_play
     parameter int unsigned HeadWait = 4,
     localparam int unsigned FrameW = 2
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              enable_i,
-    input  logic                              is_ref_i,
-    input  bmcr_stream_ctl_t                  ctl_i,
-    input  logic                              restart_i,
-    input  bmcr_ingress_pub_t                 pub_i,
-    input  logic                              resync_i,
-    input  logic                              realign_i,
-    output logic                              ref_change_o,
-    input  logic               [  RatioW-1:0] ratio_i,
-    input  logic                              edge_i,
-    input  logic                              live_i,
-    input  logic                              report_valid_i,
-    input  bmcr_group_report_t                report_i,
-    input  logic                              head_valid_i,
-    input  bmcr_ts_entry_t                    head_i,
-    output logic                              pop_o,
-    output logic                              head_ready_o,
-    output logic                              prep_valid_o,
-    input  logic                              prep_grant_i,
-    input  logic                              prep_done_i,
-    input  logic               [    TapW-1:0] prep_first_tap_i,
-    input  logic               [    TapW-1:0] prep_end_tap_i,
-    input  logic               [   SlotW-1:0] prep_slot_i,
-    input  logic               [BufAddrW-1:0] prep_read_base_i,
-    input  logic                              prep_inside_i,
-    input  logic                              prep_underrun_i,
-    input  logic                              prep_in_gap_i,
-    input  logic                              prep_head_pass_i,
-    input  logic                              prep_head_equal_i,
-    input  logic signed        [  ErrorW-1:0] prep_fill_i,
-    input  logic                              look_ahead_i,
-    output logic               [    PosW-1:0] pos_o,
-    output logic                              resampled_o,
-    output logic                              offer_valid_o,
-    output logic                              offer_job_o,
-    output logic                              offer_read_o,
-    output bmcr_job_t                         offer_o,
-    input  logic                              grant_i,
-    input  logic                              drained_i,
-    output logic                              align_valid_o,
-    output logic               [  FrameW-1:0] align_frame_o,
-    output logic               [  FrameW-1:0] align_shift_o,
-    output logic               [    DueW-1:0] align_due_o,
-    input  logic                              align_ready_i,
-    input  logic                              align_done_i,
-    input  logic                              align_stale_i,
-    input  logic                              align_start_i,
-    input  logic               [  IndexW-1:0] align_index_i,
-    output logic                              meas_valid_o,
-    output logic               [  FrameW-1:0] meas_frame_o,
-    output logic               [  FrameW-1:0] meas_shift_o,
-    output logic               [    DueW-1:0] meas_due_o,
-    output logic               [PosFracW-1:0] meas_overshoot_o,
-    output logic signed        [  ErrorW-1:0] meas_fill_o,
-    output logic                              meas_ref_o,
-    input  logic                              meas_ready_i,
-    output bmcr_port_ctl_t                    port_ctl_o,
-    output bmcr_play_pub_t                    play_o,
-    output bmcr_stream_state_e                state_o,
-    output logic signed        [  ErrorW-1:0] status_fill_o,
-    output bmcr_sched_evt_t                   evt_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         enable_i,
+    input  logic                                         is_ref_i,
+    input  bmcr_stream_ctl_t                             ctl_i,
+    input  logic                                         restart_i,
+    input  bmcr_ingress_pub_t                            pub_i,
+    input  logic                                         resync_i,
+    input  logic                                         realign_i,
+    output logic                                         ref_change_o,
+    input  logic               [             RatioW-1:0] ratio_i,
+    input  logic                                         edge_i,
+    input  logic                                         live_i,
+    input  logic                                         report_valid_i,
+    input  bmcr_group_report_t                           report_i,
+    input  logic                                         head_valid_i,
+    input  bmcr_ts_entry_t                               head_i,
+    output logic                                         pop_o,
+    output logic                                         head_ready_o,
+    output logic                                         prep_valid_o,
+    input  logic                                         prep_grant_i,
+    input  logic                                         prep_done_i,
+    input  logic               [               TapW-1:0] prep_first_tap_i,
+    input  logic               [               TapW-1:0] prep_end_tap_i,
+    input  logic               [              SlotW-1:0] prep_slot_i,
+    input  logic               [           BufAddrW-1:0] prep_read_base_i,
+    input  logic                                         prep_inside_i,
+    input  logic                                         prep_underrun_i,
+    input  logic                                         prep_in_gap_i,
+    input  logic                                         prep_head_pass_i,
+    input  logic                                         prep_head_equal_i,
+    input  logic                                         prep_head_near_i,
+    input  logic                                         prep_head_stale_i,
+    input  logic               [OvershootW-PosFracW-1:0] prep_head_whole_i,
+    output logic               [           TsIndexW-1:0] start_index_o,
+    input  logic signed        [             ErrorW-1:0] prep_fill_i,
+    input  logic                                         look_ahead_i,
+    output logic               [               PosW-1:0] pos_o,
+    output logic                                         resampled_o,
+    output logic                                         offer_valid_o,
+    output logic                                         offer_job_o,
+    output logic                                         offer_read_o,
+    output bmcr_job_t                                    offer_o,
+    input  logic                                         grant_i,
+    input  logic                                         drained_i,
+    output logic                                         align_valid_o,
+    output logic               [             FrameW-1:0] align_frame_o,
+    output logic               [             FrameW-1:0] align_shift_o,
+    output logic               [               DueW-1:0] align_due_o,
+    input  logic                                         align_ready_i,
+    input  logic                                         align_done_i,
+    input  logic                                         align_stale_i,
+    input  logic                                         align_start_i,
+    input  logic               [             IndexW-1:0] align_index_i,
+    output logic                                         meas_valid_o,
+    output logic               [             FrameW-1:0] meas_frame_o,
+    output logic               [             FrameW-1:0] meas_shift_o,
+    output logic               [               DueW-1:0] meas_due_o,
+    output logic               [         OvershootW-1:0] meas_overshoot_o,
+    output logic signed        [             ErrorW-1:0] meas_fill_o,
+    output logic                                         meas_ref_o,
+    input  logic                                         meas_ready_i,
+    output bmcr_port_ctl_t                               port_ctl_o,
+    output bmcr_play_pub_t                               play_o,
+    output bmcr_stream_state_e                           state_o,
+    output logic signed        [             ErrorW-1:0] status_fill_o,
+    output bmcr_sched_evt_t                              evt_o
 );
 
   localparam int unsigned SkipW = 4;
@@ -144,7 +148,7 @@ module bmcr_sched_play
   logic [FrameW-1:0] record_frame_q;
   logic [FrameW-1:0] record_shift_q;
   logic [DueW-1:0] record_due_q;
-  logic [PosFracW-1:0] record_overshoot_q;
+  logic [OvershootW-1:0] record_overshoot_q;
   logic record_ref_q;
   logic signed [ErrorW-1:0] record_fill_q;
   logic record_fill_late_q;
@@ -163,6 +167,11 @@ module bmcr_sched_play
   logic [ChanW-1:0] channel_q;
   logic head_pass_q;
   logic head_equal_q;
+  logic head_near_q;
+  logic head_stale_q;
+  logic [OvershootW-PosFracW-1:0] head_whole_q;
+  logic fresh_q;
+  logic [TsIndexW-1:0] start_index_q;
 
   // derived
   logic [FrameW:0] group_frames;
@@ -180,6 +189,9 @@ module bmcr_sched_play
   logic skip_take;
   logic record_write;
   logic record_pop;
+  logic head_seen;
+  logic head_unused;
+  logic record_taken;
   logic record_busy;
   logic record_now;
   logic align_start_now;
@@ -248,17 +260,31 @@ module bmcr_sched_play
   assign align_start_now = (frame_q == FrAlign) && align_done_i && align_start_i;
 
   // head check of a playing frame, against the head that the preparation compared
-  assign record_pop = (frame_q == FrRecord) && head_pass_q && (state_q == StPlaying)
-      && head_valid_i;
-  assign record_write = record_pop && head_equal_q && !role_pending && !ramp_q
-      && !(record_valid_q && (record_tag_q == group_tag_q));
+  assign head_seen = (frame_q == FrRecord) && head_pass_q && (state_q == StPlaying) && head_valid_i;
+  assign record_taken = record_valid_q && (record_tag_q == group_tag_q);
+
+  // the reference records its head only at the index itself, and a resampled stream at any
+  // overshoot the record holds, except for heads it had passed before it started
+  always_comb begin
+    if (role_pending || ramp_q) begin
+      head_unused = 1'b1;
+    end else if (is_ref_q) begin
+      head_unused = !head_equal_q;
+    end else begin
+      head_unused = (fresh_q && head_stale_q) || !head_near_q;
+    end
+  end
+
+  // a resampled stream keeps a usable head for a later group when this one has its record
+  assign record_write = head_seen && !head_unused && !record_taken;
+  assign record_pop   = head_seen && (head_unused || is_ref_q || !record_taken);
 
   // the record doubles as the measurement, so a new one waits until the last has gone
-  assign record_busy = meas_pending_q || (report_valid_i && record_valid_q);
-  assign record_now = align_start_now || (record_write && !record_busy);
+  assign record_busy  = meas_pending_q || (report_valid_i && record_valid_q);
+  assign record_now   = align_start_now || (record_write && !record_busy);
 
   // mute step
-  assign target_mute = (state_q != StPlaying) || prep_in_gap_i || ramp_q;
+  assign target_mute  = (state_q != StPlaying) || prep_in_gap_i || ramp_q;
 
   always_comb begin
     shift_next = shift_q;
@@ -346,6 +372,11 @@ module bmcr_sched_play
       desc_read_q <= 1'b0;
       head_pass_q <= 1'b0;
       head_equal_q <= 1'b0;
+      head_near_q <= 1'b0;
+      head_stale_q <= 1'b0;
+      head_whole_q <= '0;
+      fresh_q <= 1'b0;
+      start_index_q <= '0;
       pop_o <= 1'b0;
     end else begin
       pop_o <= 1'b0;
@@ -425,8 +456,10 @@ module bmcr_sched_play
               end else if (ref_change) begin
                 // the old reference goes on in place only with enough samples ahead
                 if ((state_q == StPlaying) && !ramp_q && look_ahead_i) begin
-                  is_ref_q  <= 1'b0;
+                  is_ref_q <= 1'b0;
                   realign_q <= 1'b0;
+                  fresh_q <= 1'b1;
+                  start_index_q <= pos_q[PosFracW+TsIndexW-1:PosFracW];
                 end else if (ramp_busy) begin
                   ramp_q <= 1'b1;
                 end else begin
@@ -472,8 +505,10 @@ module bmcr_sched_play
                   state_q <= StAligning;
                 end else begin
                   state_q <= StPlaying;
-                  pos_q   <= {pub_i.commit_index - IndexW'(ctl_i.fill_target), PosFracW'(0)};
+                  pos_q <= {pub_i.commit_index - IndexW'(ctl_i.fill_target), PosFracW'(0)};
                   shift_q <= ShiftMute;
+                  fresh_q <= 1'b1;
+                  start_index_q <= TsIndexW'(pub_i.commit_index - IndexW'(ctl_i.fill_target));
                 end
               end
             end
@@ -524,6 +559,9 @@ module bmcr_sched_play
             shift_q <= shift_next;
             head_pass_q <= prep_head_pass_i;
             head_equal_q <= prep_head_equal_i;
+            head_near_q <= prep_head_near_i;
+            head_stale_q <= prep_head_stale_i;
+            head_whole_q <= prep_head_whole_i;
             desc_job_q <= (state_q == StPlaying) && !is_ref_q && (shift_next != ShiftMute)
                 && (prep_first_tap_i < prep_end_tap_i);
             desc_read_q <= (state_q == StPlaying) && is_ref_q && (shift_next != ShiftMute)
@@ -533,6 +571,10 @@ module bmcr_sched_play
         end
 
         FrRecord: begin
+          // queued heads behind the start index stay stale only until the first later one
+          if (!head_valid_i || !head_stale_q) begin
+            fresh_q <= 1'b0;
+          end
           if (!(record_write && record_busy)) begin
             if (record_pop) begin
               pop_o <= 1'b1;
@@ -605,6 +647,7 @@ module bmcr_sched_play
   assign prep_valid_o = (frame_q == FrPrep) && !prep_sent_q;
   assign head_ready_o = head_ready;
   assign pos_o = pos_q;
+  assign start_index_o = start_index_q;
   assign resampled_o = !is_ref_q;
 
   // descriptor
@@ -669,7 +712,7 @@ module bmcr_sched_play
         record_frame_q <= group_frame_q;
         record_shift_q <= group_shift_q;
         record_due_q <= head_i.due_ns;
-        record_overshoot_q <= (align_start_now || is_ref_q) ? '0 : pos_q[PosFracW-1:0];
+        record_overshoot_q <= (align_start_now || is_ref_q) ? '0 : {head_whole_q, pos_q[PosFracW-1:0]};
         record_ref_q <= is_ref_q;
         record_fill_q <= frame_fill_q;
         record_fill_late_q <= align_start_now;
