@@ -31,7 +31,7 @@ Rate estimator implementation
 
 The estimator has three measurement slots, because at most three streams are resampled at once and each sends at most one measurement per word-clock period. A measurement of stream s is reduced at the ports to ``departure - due`` modulo 2^48, as a low half of 32 bits, a high part of 16 bits and a borrow, and written into the lowest free slot with its stream number, its overshoot operand and its fill. A measurement of a stream that is not resampled in that cycle is dropped without a product job.
 
-One sequencer serves the full slots, lowest first, with a 34-bit adder, a 34-bit work register, a 32-bit register for E and one comparator. At the start it registers the frame period operand from ``period_i`` and the stream's rate. It issues the product job with the overshoot operand read from the slot and waits for the result. It then forms ``U - O - theta`` as a low pass of 32 bits and a high pass of which only 16 bits are kept, in which every subtraction keeps its own carry between the two, and saturates E. For a first measurement the sequence stops after U, which it writes into O, and clears theta and T. Otherwise it compares E with the lock thresholds and runs the fill loop, the ratio integrator and the ratio offset in turn. The work register shifts by eight or by one bit per cycle, so a shift by k takes ``k / 8 + k % 8`` cycles plus one, and a left shift saturates to 32 bits as it goes. The fill target, the codec latency, the loop shifts, thresholds and limits are read while the sequence runs.
+One sequencer serves the full slots, lowest first, with a 34-bit adder, a 34-bit work register, a 32-bit register for E and one comparator. At the start it registers the frame period operand from ``period_i`` and the stream's rate. It issues the product job with the overshoot operand read from the slot and waits for the result. For an overshoot of two samples or more the multiplier has read the operand as negative, and one more adder step adds the frame operand shifted left by 11 to the shifted product. It then forms ``U - O - theta`` as a low pass of 32 bits and a high pass of which only 16 bits are kept, in which every subtraction keeps its own carry between the two, and saturates E. For a first measurement the sequence stops after U, which it writes into O, and clears theta and T. Otherwise it compares E with the lock thresholds and runs the fill loop, the ratio integrator and the ratio offset in turn. The work register shifts by eight or by one bit per cycle, so a shift by k takes ``k / 8 + k % 8`` cycles plus one, and a left shift saturates to 32 bits as it goes. The fill target, the codec latency, the loop shifts, thresholds and limits are read while the sequence runs.
 
 .. list-table::
    :header-rows: 1
@@ -39,7 +39,7 @@ One sequencer serves the full slots, lowest first, with a 34-bit adder, a 34-bit
    * - part of the sequence
      - cycles
    * - product job, with the job accepted at once and the result two cycles later
-     - 4
+     - 4, and 5 for an overshoot of two samples or more
    * - ``U - O - theta`` and the saturation of E
      - 10
    * - thresholds, fill error, trims, ratio integrator and offset
@@ -49,7 +49,7 @@ One sequencer serves the full slots, lowest first, with a 34-bit adder, a 34-bit
    * - total with the default gains
      - 47
 
-The new state of a stream shows on its outputs one cycle after the sequence ends. The slot is read in place and stays taken until its measurement has been written, so a stream's next measurement must not arrive before then. A slot whose stream stops being resampled is emptied at once, except the one in the sequencer, which stays taken until the sequence ends. Three slots still suffice then, because the stream of that slot is no longer resampled and a stream that has just become resampled (the old reference) sends its first measurement after the next word-clock edge. With three resampled streams waiting at once the last one is written after three sequences, at most 219 cycles with any gains and prompt product jobs, which is far inside a word-clock period. A stream that stops being resampled while its measurement is in the sequencer abandons it. The product job still runs to its response, and nothing is written.
+The new state of a stream shows on its outputs one cycle after the sequence ends. The slot is read in place and stays taken until its measurement has been written, so a stream's next measurement must not arrive before then. A slot whose stream stops being resampled is emptied at once, except the one in the sequencer, which stays taken until the sequence ends. Three slots still suffice then, because the stream of that slot is no longer resampled and a stream that has just become resampled (the old reference) sends its first measurement after the next word-clock edge. With three resampled streams waiting at once the last one is written after three sequences, at most 222 cycles with any gains and prompt product jobs, which is far inside a word-clock period. A stream that stops being resampled while its measurement is in the sequencer abandons it. The product job still runs to its response, and nothing is written.
 
 A step sets the first flag of a stream at once, except for a stream whose measurement is in its slot. That stream's flag is set when the measurement has been written, so that the step takes effect after every measurement that arrived before it. While a stream is not resampled its ratio, R, the ratio offset, the saturation flags, the counts and the lock are held at zero, the first flag is set and its slot is emptied. O, theta and T are not cleared, because the first measurement loads them before any other use.
 

@@ -35,10 +35,10 @@ module bmcr_rate_est
   localparam int unsigned AdjustW = 24;
   localparam int unsigned FillW = 32;
   localparam int unsigned OperandW = ProdBW;
-  localparam int unsigned OvershootW = PosFracW + 2;
   localparam int unsigned OvershootShift = 10;
   localparam int unsigned FrameShift = 9;
   localparam int unsigned ProductShift = 13;
+  localparam int unsigned ProductHighShift = ProdAW - ProductShift;
   localparam int unsigned CountW = 8;
   localparam int unsigned FillShiftW = 6;
   localparam int unsigned ShiftCountW = 6;
@@ -55,6 +55,7 @@ module bmcr_rate_est
     SeqIdle,
     SeqRequest,
     SeqWait,
+    SeqOvershootHigh,
     SeqUnderLow,
     SeqLatencyLow,
     SeqOffsetLow,
@@ -127,7 +128,7 @@ module bmcr_rate_est
   logic [HalfW-1:0] slot_low_q[Slots];
   logic [HighW-1:0] slot_high_q[Slots];
   logic [Slots-1:0] slot_borrow_q;
-  logic [OperandW-1:0] slot_overshoot_q[Slots];
+  logic [ProdAW-1:0] slot_overshoot_q[Slots];
   logic signed [FillW-1:0] slot_fill_q[Slots];
 
   // arrival: departure - due in two halves straight into a free slot
@@ -143,10 +144,6 @@ module bmcr_rate_est
       rate_meas_i.due[HalfW+HighW-1:HalfW];
   assign arrive = rate_meas_valid_i && resampled[rate_meas_i.stream];
 
-  // the overshoot lies in [0, 2) samples, so its top bit is never set
-  logic [OvershootW-1:0] overshoot;
-
-  assign overshoot = OvershootW'(rate_meas_i.overshoot);
 
   // the slot in the sequencer is read in place and stays taken until the end
   always_comb begin
@@ -170,7 +167,7 @@ module bmcr_rate_est
         slot_low_q[k]       <= arrive_low[HalfW-1:0];
         slot_high_q[k]      <= arrive_high;
         slot_borrow_q[k]    <= arrive_low[HalfW];
-        slot_overshoot_q[k] <= overshoot[OvershootW-2:OvershootShift];
+        slot_overshoot_q[k] <= rate_meas_i.overshoot[OvershootW-1:OvershootShift];
         slot_fill_q[k]      <= rate_meas_i.fill;
       end
     end
@@ -234,7 +231,7 @@ module bmcr_rate_est
   logic signed [WorkW-1:0] work_q;
   logic [HalfW-1:0] keep_q;
   logic [ChainSteps-1:0] chain_q;
-  logic overshoot_negative_q;
+  logic [WorkW-HalfW-1:0] overshoot_high_q;
   logic good_q;
   logic bad_q;
   logic [ShiftCountW-1:0] shift_count_q;
@@ -261,7 +258,12 @@ module bmcr_rate_est
           end
         end
         SeqRequest: if (prod_ready_i) state_q <= SeqWait;
-        SeqWait: if (prod_rsp_valid_i) state_q <= SeqUnderLow;
+        SeqWait: begin
+          if (prod_rsp_valid_i) begin
+            state_q <= slot_overshoot_q[current_slot_q][ProdAW-1] ? SeqOvershootHigh : SeqUnderLow;
+          end
+        end
+        SeqOvershootHigh: state_q <= SeqUnderLow;
         SeqUnderLow: state_q <= SeqLatencyLow;
         SeqLatencyLow: state_q <= first ? SeqUnderHigh : SeqOffsetLow;
         SeqOffsetLow: state_q <= SeqThetaLow;
@@ -309,7 +311,7 @@ module bmcr_rate_est
   end
 
   assign prod_valid_o = state_q == SeqRequest;
-  assign prod_o.a = {1'b0, slot_overshoot_q[current_slot_q]};
+  assign prod_o.a = slot_overshoot_q[current_slot_q];
   assign prod_o.b = frame_q;
 
   // bound of the shared comparator
@@ -372,6 +374,11 @@ module bmcr_rate_est
     subtract  = 1'b0;
     carry_in  = 1'b0;
     unique case (state_q)
+      // the multiplier read a as signed, so an overshoot of two samples or
+      // more takes b * 2^24 back, shifted like the product
+      SeqOvershootHigh: begin
+        operand_y = {frame_q, ProductHighShift'(0)};
+      end
       SeqUnderLow: begin
         operand_x = WorkW'(slot_low_q[current_slot_q]);
         operand_y = WorkW'(work_q[HalfW-1:0]);
@@ -398,7 +405,7 @@ module bmcr_rate_est
       end
       SeqUnderHigh: begin
         operand_x = WorkW'(slot_high_q[current_slot_q]);
-        operand_y = WorkW'({HalfW{overshoot_negative_q}});
+        operand_y = WorkW'(overshoot_high_q);
         subtract  = 1'b1;
         carry_in  = chain_q[0];
       end
@@ -545,8 +552,8 @@ module bmcr_rate_est
       end
       default: work_q <= sum;
     endcase
-    if (state_q == SeqWait) begin
-      overshoot_negative_q <= prod_rsp_i[ProdW-1];
+    if (state_q == SeqUnderLow) begin
+      overshoot_high_q <= work_q[WorkW-1:HalfW];
     end
     if (state_q == SeqThetaLow) begin
       keep_q <= sum[HalfW-1:0];
@@ -728,8 +735,7 @@ module bmcr_rate_est
     loop_ctl_i.freq_limit,
     global_ctl_i.enable,
     prod_rsp_i[ProductShift-1:0],
-    overshoot[OvershootW-1],
-    overshoot[OvershootShift-1:0]
+    rate_meas_i.overshoot[OvershootShift-1:0]
   };
 
 `ifndef SYNTHESIS
