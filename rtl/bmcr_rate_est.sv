@@ -144,7 +144,6 @@ module bmcr_rate_est
       rate_meas_i.due[HalfW+HighW-1:HalfW];
   assign arrive = rate_meas_valid_i && resampled[rate_meas_i.stream];
 
-
   // the slot in the sequencer is read in place and stays taken until the end
   always_comb begin
     slot_free = ~slot_full_q;
@@ -473,7 +472,22 @@ module bmcr_rate_est
     endcase
   end
 
-  assign sum = operand_x + (operand_y ^ {WorkW{subtract}}) + WorkW'(carry_in);
+  // carry select at the middle: the upper half is summed for both carries, so
+  // the ripple through the operand selects fits the cycle
+  localparam int unsigned LowerW = WorkW / 2;
+  localparam int unsigned UpperW = WorkW - LowerW;
+
+  logic [ WorkW-1:0] addend;
+  logic [  LowerW:0] sum_lower;
+  logic [UpperW-1:0] sum_upper_zero;
+  logic [UpperW-1:0] sum_upper_one;
+
+  assign addend = operand_y ^ {WorkW{subtract}};
+  assign sum_lower = {1'b0, operand_x[LowerW-1:0]} + {1'b0, addend[LowerW-1:0]} +
+      (LowerW + 1)'(carry_in);
+  assign sum_upper_zero = operand_x[WorkW-1:LowerW] + addend[WorkW-1:LowerW];
+  assign sum_upper_one = operand_x[WorkW-1:LowerW] + addend[WorkW-1:LowerW] + 1'b1;
+  assign sum = {sum_lower[LowerW] ? sum_upper_one : sum_upper_zero, sum_lower[LowerW-1:0]};
   assign chain_carry = sum[HalfW] ^ operand_x[HalfW] ^ operand_y[HalfW] ^ subtract;
 
   // E saturated from the high bits in work and the low half in keep; the
