@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Runs the test lists in the simulator and prints one summary line.
-# usage: tools/run_tests.sh BUILD_DIR SEED [TEST]
+# usage: [TEST_LISTS=FILES] tools/run_tests.sh BUILD_DIR SEED [TEST]
 set -u
 build=$1
 seed=$2
@@ -8,7 +8,8 @@ only=${3:-}
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$build/tests"
 
-lists=$(ls dv/tests/*.list 2>/dev/null)
+# TEST_LISTS names lists outside the default set, such as the long runs kept out of CI
+lists=${TEST_LISTS:-$(ls dv/tests/*.list 2>/dev/null)}
 if [ -z "$lists" ]; then
   echo "no test lists in dv/tests" >&2
   exit 1
