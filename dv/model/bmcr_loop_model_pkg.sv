@@ -470,6 +470,78 @@ package bmcr_loop_model_pkg;
     return result;
   endfunction
 
+  // The timestamp loop and the fill loop of one stream together, continuous in updates and
+  // without quantization. The read position lags by L samples, which moves by frames x (talker -
+  // Y) x 2^-32 per update. The timestamp loop sees L x frame - theta, the fill loop sees
+  // fill0 + L, and theta and T keep their clamp at the trim limit. A change of theta moves the
+  // fill by theta / frame once the timestamp loop has followed it, so the fill loop alone is of
+  // first order with a time constant of frame / 2^-FILL_KI_SHIFT updates, and a fill error
+  // beyond limit / frame is left over.
+  function automatic void fill_response(real frame, real frames, real talker, real fill0,
+                                        int unsigned rate_kp, int unsigned rate_ki, int fill_kp,
+                                        int fill_ki, real limit, int unsigned updates,
+                                        ref real fill[$]);
+    real kpr;
+    real kir;
+    real kpf;
+    real kif;
+    real lag;
+    real integ;
+    real trim;
+    real dt;
+    real state[3];
+    real slope[4][3];
+    real probe[3];
+    kpr = 2.0 ** (-$itor(rate_kp));
+    kir = 2.0 ** (-$itor(rate_ki));
+    kpf = 2.0 ** (-$itor(fill_kp));
+    kif = 2.0 ** (-$itor(fill_ki));
+    lag = 0.0;
+    integ = 0.0;
+    trim = 0.0;
+    dt = 0.05;
+    fill.delete();
+    for (int unsigned n = 0; n < updates; n++) begin
+      fill.push_back(fill0 + lag);
+      for (int i = 0; i < 20; i++) begin
+        state = '{lag, integ, trim};
+        for (int k = 0; k < 4; k++) begin
+          real scale;
+          scale = (k == 0) ? 0.0 : (k == 3) ? dt : dt / 2.0;
+          for (int j = 0; j < 3; j++) probe[j] = state[j] + ((k == 0) ? 0.0 : scale * slope[k-1][j]);
+          fill_slope(probe, frame, frames, talker, fill0, kpr, kir, kpf, kif, limit, slope[k]);
+        end
+        lag += dt / 6.0 * (slope[0][0] + 2.0 * slope[1][0] + 2.0 * slope[2][0] + slope[3][0]);
+        integ += dt / 6.0 * (slope[0][1] + 2.0 * slope[1][1] + 2.0 * slope[2][1] + slope[3][1]);
+        trim += dt / 6.0 * (slope[0][2] + 2.0 * slope[1][2] + 2.0 * slope[2][2] + slope[3][2]);
+        if (trim > limit) trim = limit;
+        if (trim < -limit) trim = -limit;
+      end
+    end
+  endfunction
+
+  function automatic void fill_slope(real probe[3], real frame, real frames, real talker,
+                                     real fill0, real kpr, real kir, real kpf, real kif,
+                                     real limit, output real slope[3]);
+    real fill_units;
+    real theta;
+    real error;
+    real out;
+    fill_units = (fill0 + probe[0]) * 65536.0;
+    theta = -(probe[2] + kpf * fill_units);
+    if (theta > limit) theta = limit;
+    if (theta < -limit) theta = -limit;
+    error = probe[0] * frame - theta;
+    out = probe[1] + kpr * error;
+    if (out > $itor(RateLimit)) out = $itor(RateLimit);
+    if (out < -$itor(RateLimit)) out = -$itor(RateLimit);
+    slope[0] = frames * (talker - out) / 4294967296.0;
+    slope[1] = kir * error;
+    slope[2] = kif * fill_units;
+    if ((probe[2] >= limit && slope[2] > 0.0) || (probe[2] <= -limit && slope[2] < 0.0))
+      slope[2] = 0.0;
+  endfunction
+
   // the recorded closed loop, measurement k at tick k x every
   function automatic response_t measured_response(real samples[$], int unsigned every, real band);
     response_t result;

@@ -561,6 +561,80 @@ module bmcr_rate_est_tb;
     check_within("ratio offset (ppm)", ratio_units(1) / PpmUnits, talker / PpmUnits, 0.2);
   endtask
 
+  // Stream 1 from a fill error of fill0 samples against the continuous theory of both loops,
+  // the other streams alongside. The sampled loop runs a fraction of an update behind the
+  // continuous one and the rate loop's g x Kp of 0.03 shifts its timing by a few percent, so the
+  // trajectory may deviate by 5 percent of the fill's move and the half-way time by 10 percent.
+  // The shifts truncate by less than one unit of 2^-16 samples per update, which the 0.003 and
+  // 0.002 samples cover.
+  task automatic fill_response_check(string kind, real fill0, real talker,
+                                     int unsigned measurements);
+    int streams[$];
+    real theory[$];
+    real seen[$];
+    real move;
+    real deviation;
+    real limit;
+    real leftover;
+    int half_seen;
+    int half_theory;
+    for (int s = 1; s < NumStreams; s++) begin
+      reset_plant(s, (s == 1) ? talker : $itor($urandom_range(0, 400)
+                  ) * PpmUnits - 200.0 * PpmUnits, (s == 1) ? 0.0 : $itor($urandom_range(0, 20000)
+                  ) * 65536.0 - 10000.0 * 65536.0, 0.0);
+      streams.push_back(s);
+    end
+    fill_offset[1] = fill0;
+    for (int k = 0; k < measurements; k++) begin
+      seen.push_back(fill_samples(1) - $itor(stream_ctl[1].fill_target));
+      run_round(streams, 1'b1);
+    end
+    drain();
+
+    limit = $itor(limit_of(loop_ctl.fill_limit));
+    fill_response(frame_units(1), $itor(frames_per_meas), talker, fill0, loop_ctl.rate_kp_shift,
+                  loop_ctl.rate_ki_shift, int'(loop_ctl.fill_kp_shift), int'(
+                  loop_ctl.fill_ki_shift), limit, measurements, theory);
+    leftover = fill0 - ((fill0 > 0.0) ? 1.0 : -1.0) * limit / frame_units(1);
+    if (leftover * fill0 < 0.0) leftover = 0.0;
+    $display(
+        "%s: %s, fill time constant %.0f measurements, trim limit %.3f samples, %.3f samples left over",
+        test_name, kind, 2.0 ** $itor(int'(loop_ctl.fill_ki_shift)) * frame_units(1) / 65536.0,
+        limit / frame_units(1), leftover);
+
+    move = theory[$] - theory[0];
+    deviation = 0.0;
+    half_seen = -1;
+    half_theory = -1;
+    foreach (seen[k]) begin
+      real gap;
+      gap = seen[k] - theory[k];
+      if (gap < 0.0) gap = -gap;
+      if (gap > deviation) deviation = gap;
+      if (half_seen < 0 && (seen[k] - seen[0]) / move >= 0.5) half_seen = k;
+      if (half_theory < 0 && (theory[k] - theory[0]) / move >= 0.5) half_theory = k;
+    end
+    check_within("start fill error (samples)", seen[0], fill0, 0.001);
+    check_within("largest deviation from the theory (samples)", deviation, 0.0,
+                 0.05 * (move < 0.0 ? -move : move) + 0.003);
+    check_within("half-way time (measurements)", $itor(half_seen), $itor(half_theory),
+                 0.10 * $itor(half_theory) + 2.0);
+    check_within("end fill error (samples)", seen[$], theory[$], 0.01 * (move < 0.0 ? -move : move
+                 ) + 0.002);
+    check_within("end fill error against the trim limit (samples)", seen[$], leftover, 0.01);
+    check_within("ratio offset (ppm)", ratio_ppm(1), talker / PpmUnits, 0.2);
+  endtask
+
+  // a fill error of ten samples at the reset gains, with the reset and the largest trim limit
+  task automatic test_fill_ten(real sign);
+    start(5);
+    fill_response_check("reset gains and trim limit", sign * 10.0, 20.0 * PpmUnits, 1500);
+    start(5);
+    loop_ctl.fill_limit = 32'h7fff_ffff;
+    apply_inputs();
+    fill_response_check("reset gains, largest trim limit", sign * 10.0, -20.0 * PpmUnits, 3000);
+  endtask
+
   // tests
   task automatic test_loop();
     start(5);
@@ -944,6 +1018,8 @@ module bmcr_rate_est_tb;
       "unit_rate_loop": test_loop();
       "unit_rate_1ms": test_1ms();
       "unit_rate_fill": test_fill();
+      "unit_rate_fill_plus10": test_fill_ten(1.0);
+      "unit_rate_fill_minus10": test_fill_ten(-1.0);
       "unit_rate_clamp": test_clamp();
       "unit_rate_lock": test_lock();
       "unit_rate_status": test_status();
