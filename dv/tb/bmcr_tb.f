@@ -1,5 +1,6 @@
 +incdir+.
 dv/model/bmcr_resampler_model_pkg.sv
 dv/model/bmcr_model_pkg.sv
+dv/tests/bmcr_loops_mon.sv
 dv/tb/bmcr_tb_pkg.sv
 dv/tb/bmcr_tb.sv

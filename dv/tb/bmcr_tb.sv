@@ -249,6 +249,9 @@ module bmcr_tb;
   int talker_fault_arg[NumStreams];
   bit talkers_run;
 
+  // extra network delay of a talker's packets, leaving their timestamps alone
+  real talker_delay_ns[NumStreams];
+
   task automatic talker_fault_next(int unsigned s, fault_e kind, int argument);
     talker_fault[s] = kind;
     talker_fault_arg[s] = argument;
@@ -348,6 +351,7 @@ module bmcr_tb;
         frame = frame + talker_cfg[s].frames;
       end
       send = start + real'(frame) * frame_sim + source.uniform() * talker_cfg[s].jitter_ns * SimPerLocalNs;
+      send = send + talker_delay_ns[s] * SimPerLocalNs;
       if (send > $realtime) #(send - $realtime);
       if (!talkers_run) break;
       foreach (burst[b]) begin
@@ -1191,6 +1195,7 @@ module bmcr_tb;
       port_mode[s] = PortUnchecked;
       port_ramp_check[s] = 1'b1;
       talker_fault[s] = FaultNone;
+      talker_delay_ns[s] = 0.0;
     end
     global_cfg = global_default();
     reference_stream = 0;

@@ -1,8 +1,463 @@
 // fill, measurement and lock tests
 
+localparam real LoopsFrameNs = 1.0e9 / 48_000.0;
+localparam real LoopsOffsetSamples = 10.0;
+localparam real LoopsFillDriftPpm = 40.0;
+localparam real LoopsRatioTolerancePpm = 8.0;
+localparam int unsigned LoopsFillStream = 1;
+
+// fill and ratio of a stream over APB
+function automatic real loops_fill_of(logic [31:0] data);
+  return real'($signed(data)) / 65536.0;
+endfunction
+
+task automatic loops_read_fill(int unsigned s, output real fill);
+  logic [31:0] data;
+  apb_read(stream_reg(s, RegFill), data);
+  fill = loops_fill_of(data);
+endtask
+
+task automatic loops_read_ratio_ppm(int unsigned s, output real ppm);
+  logic [31:0] data;
+  apb_read(stream_reg(s, RegRatio), data);
+  ppm = real'($signed(data)) / 4294.967296;
+endtask
+
+// mean, lowest and highest FILL and mean RATIO over a window of reads
+task automatic loops_fill_window(int unsigned s, real duration_us, real every_us, output real mean,
+                                 output real low, output real high, output real ratio_ppm);
+  real fill;
+  real ppm;
+  real sum;
+  real ratio_sum;
+  int unsigned reads;
+  realtime start;
+  start = $realtime;
+  sum = 0.0;
+  ratio_sum = 0.0;
+  reads = 0;
+  low = 1.0e9;
+  high = -1.0e9;
+  while (timing_us_since(start) < duration_us) begin
+    loops_read_fill(s, fill);
+    loops_read_ratio_ppm(s, ppm);
+    sum += fill;
+    ratio_sum += ppm;
+    reads++;
+    if (fill < low) low = fill;
+    if (fill > high) high = fill;
+    wait_us(every_us);
+  end
+  mean = sum / real'(reads);
+  ratio_ppm = ratio_sum / real'(reads);
+endtask
+
+// talker drift against the recovered word clock, in ppm
+function automatic real loops_drift_ppm(int unsigned s);
+  real ratio;
+  ratio = (1.0 + talker_cfg[s].drift_ppm * 1.0e-6) / (1.0 + timing_synth_offset_ppm(96) * 1.0e-6);
+  return (ratio - 1.0) * 1.0e6;
+endfunction
+
+// a locked reference on stream 0 and a resampled stream 1 that has not started yet
+task automatic loops_fill_setup(real drift_ppm);
+  timing_defaults();
+  timing_reference(0, 4, 0, 192, 48, 250_000);
+  stream_cfg[LoopsFillStream] = stream_on(4, Rate48k, 3072, 256, 64, 6, 250_000);
+  talker_cfg[LoopsFillStream] = talker_default(PayloadRandom, 6, 32'(rng.next()));
+  talker_cfg[LoopsFillStream].drift_ppm = drift_ppm;
+  talker_cfg[LoopsFillStream].enable = 1'b0;
+  port_mode[LoopsFillStream] = PortModel;
+  timing_silent_rest();
+endtask
+
+// The network delay of the stream's packets changes by ten frames after its first measurement
+// while their timestamps stay, so the ring holds ten samples more (sign 1) or fewer (sign -1)
+// than the timestamp loop expects. The packets carry 600 us of transit so that the longer
+// delay still leaves them ahead of their presentation times.
+task automatic loops_fill_start_offset(real sign, string what, output realtime shifted,
+                                       output real start_error);
+  real took_us;
+  real mean;
+  real low;
+  real high;
+  real ratio_ppm;
+  real target;
+  target = real'(stream_cfg[LoopsFillStream].fill_target);
+  talker_cfg[LoopsFillStream].transit_ns = 600_000.0;
+  talker_delay_ns[LoopsFillStream] = sign > 0.0 ? LoopsOffsetSamples * LoopsFrameNs : 0.0;
+  bringup(0);
+  timing_clear_irq_status();
+  start_talkers(1'b0);
+  timing_watch_start();
+  timing_wait_lock(timing_enable_at, TimingLockLimitUs, what, took_us);
+  timing_talker_start(LoopsFillStream);
+  wait_us(4_000.0);
+  check(model_aligned[LoopsFillStream], $sformatf(
+        "%s: stream %0d does not play 4 ms after its talker started", what, LoopsFillStream));
+  loops_fill_window(LoopsFillStream, 1_000.0, 23.0, mean, low, high, ratio_ppm);
+  note($sformatf("%s: FILL %0.3f before the delay change (target %0.0f)", what, mean, target));
+  talker_delay_ns[LoopsFillStream] = sign > 0.0 ? 0.0 : LoopsOffsetSamples * LoopsFrameNs;
+  shifted = $realtime;
+  wait_us(1_000.0);
+  loops_fill_window(LoopsFillStream, 1_000.0, 23.0, mean, low, high, ratio_ppm);
+  start_error = mean - target;
+  note($sformatf(
+       "%s: FILL %0.3f (%0.3f to %0.3f) after the delay change, %0.3f samples off the target",
+       what,
+       mean,
+       low,
+       high,
+       start_error
+       ));
+
+  // the sampled fill may sit up to one packet below the top of the sawtooth
+  check(sign * start_error >= LoopsOffsetSamples - 6.0 && sign * start_error <= LoopsOffsetSamples +
+        6.0, $sformatf(
+        "%s: the stimulus left FILL %0.3f samples off the target, expected about %0.0f",
+        what,
+        start_error,
+        sign * LoopsOffsetSamples
+        ));
+endtask
+
+// FILL within +/-2 samples of the target over the last 10 ms, the ratio at the talker's rate and
+// no slip. The ratio may lie off the drift by the rate at which the fill integrator still moves
+// the trim, 2^-FILL_KI_SHIFT ns per update and sample of fill error.
+task automatic loops_fill_end(string what, output real low, output real high,
+                              output real ratio_ppm);
+  real mean;
+  real target;
+  real drift;
+  real slope_ppm;
+  int ki_shift;
+  target = real'(stream_cfg[LoopsFillStream].fill_target);
+  loops_fill_window(LoopsFillStream, 10_000.0, 23.0, mean, low, high, ratio_ppm);
+  drift = loops_drift_ppm(LoopsFillStream);
+  ki_shift = int'($signed(global_cfg.fill_shifts[13:8]));
+  slope_ppm = timing_abs(mean - target) * (2.0 ** (-ki_shift)) * 8.0;
+  note($sformatf(
+       "%s: FILL mean %0.3f, %0.3f to %0.3f (target %0.0f), RATIO %0.3f ppm, talker %0.3f ppm against the word clock, fill trim slope up to %0.1f ppm",
+       what,
+       mean,
+       low,
+       high,
+       target,
+       ratio_ppm,
+       drift,
+       slope_ppm
+       ));
+  check(low >= target - TimingFillLimit && high <= target + TimingFillLimit, $sformatf(
+        "%s: FILL %0.3f to %0.3f over the last 10 ms, target %0.0f +/- %0.0f",
+        what,
+        low,
+        high,
+        target,
+        TimingFillLimit
+        ));
+  check(timing_abs(ratio_ppm - drift) <= LoopsRatioTolerancePpm + slope_ppm, $sformatf(
+        "%s: RATIO %0.3f ppm, talker %0.3f ppm, tolerance %0.1f ppm",
+        what,
+        ratio_ppm,
+        drift,
+        LoopsRatioTolerancePpm + slope_ppm
+        ));
+  check(model_aligned[LoopsFillStream] && model_failures[LoopsFillStream] == 0, $sformatf(
+        "%s: port %0d slipped or repeated a sample (%0d mismatches)",
+        what,
+        LoopsFillStream,
+        model_failures[LoopsFillStream]
+        ));
+endtask
+
+// fill 10 samples off, corrected by faster fill gains written before the enable
+task automatic test_loops_fill_offset(real sign);
+  realtime shifted;
+  real start_error;
+  real low;
+  real high;
+  real ratio_ppm;
+  string what;
+  what = sign > 0.0 ? "fill_offset" : "fill_offset_minus";
+  watchdog_cycles = 64'd56_000_000;
+  loops_fill_setup(LoopsFillDriftPpm);
+
+  // KP_SHIFT -4 and KI_SHIFT -7: a fill time constant of about 20 ms, against 32 ms of timestamp
+  // loop settling, and the largest trim
+  global_cfg.fill_shifts = {18'd0, 6'h39, 2'd0, 6'h3C};
+  global_cfg.fill_limit = 32'h7FFF_FFFF;
+  loops_fill_start_offset(sign, what, shifted, start_error);
+  while (timing_us_since(shifted) < 100_000.0) wait_us(1_000.0);
+  loops_fill_end(what, low, high, ratio_ppm);
+  timing_expect_clean("at the end");
+  expect_played(3000);
+  timing_watch_run = 1'b0;
+  stop_talkers();
+  note($sformatf(
+       "figure %s start %0.3f, FILL %0.3f to %0.3f samples from the target 100 ms later, RATIO %0.3f ppm",
+       what,
+       start_error,
+       low - real'(stream_cfg[LoopsFillStream].fill_target),
+       high - real'(stream_cfg[LoopsFillStream].fill_target),
+       ratio_ppm
+       ));
+endtask
+
+// the same at the reset gains, until FILL has moved by less than 0.05 samples over 40 ms
+task automatic test_loops_fill_offset_reset();
+  localparam real WindowUs = 10_000.0;
+  localparam int unsigned QuietWindows = 4;
+  localparam real LimitUs = 1_500_000.0;
+  realtime shifted;
+  real start_error;
+  real mean;
+  real low;
+  real high;
+  real ratio_ppm;
+  real means[$];
+  real settled_us;
+  bit settled;
+  watchdog_cycles = 64'd620_000_000;
+  loops_fill_setup(LoopsFillDriftPpm);
+  loops_fill_start_offset(1.0, "fill_offset_reset", shifted, start_error);
+  settled = 1'b0;
+  settled_us = -1.0;
+  while (!settled && timing_us_since(shifted) < LimitUs) begin
+    loops_fill_window(LoopsFillStream, WindowUs, 23.0, mean, low, high, ratio_ppm);
+    means.push_back(mean);
+    note($sformatf(
+         "fill_offset_reset: %0.0f ms after the change FILL mean %0.3f, RATIO %0.3f ppm",
+         timing_us_since(
+             shifted
+         ) / 1000.0,
+         mean,
+         ratio_ppm
+         ));
+    if (means.size() > QuietWindows) begin
+      settled = 1'b1;
+      for (int i = 1; i <= QuietWindows; i++)
+        if (timing_abs(means[$] - means[$-i]) > 0.05) settled = 1'b0;
+      if (settled) settled_us = timing_us_since(shifted) - real'(QuietWindows) * WindowUs;
+    end
+  end
+  check(settled, "fill_offset_reset: FILL still moving 1.5 s after the change");
+  loops_fill_end("fill_offset_reset", low, high, ratio_ppm);
+  timing_watch_run = 1'b0;
+  stop_talkers();
+  note($sformatf(
+       "figure fill_offset_reset start %0.3f, settled %0.1f ms after the change at FILL %0.3f to %0.3f samples from the target",
+       start_error,
+       settled_us / 1000.0,
+       low - real'(stream_cfg[LoopsFillStream].fill_target),
+       high - real'(stream_cfg[LoopsFillStream].fill_target)
+       ));
+endtask
+
+// Every timestamp of a resampled stream at +1,000 ppm gives one measurement. The measurements
+// are taken at the rate estimator's rate_meas_valid_i and rate_meas_i and matched to the
+// talker's packets by their due times. With two-frame packets every other skip of floor(x)
+// falls on a timestamped index, once in about 42 ms.
+task automatic test_loops_meas_count();
+  localparam int unsigned Stream = 1;
+  localparam int unsigned Frames = 2;
+  localparam real SettleUs = 30_000.0;
+  localparam real WindowUs = 126_000.0;
+  localparam real EndUs = 2_000.0;
+  real took_us;
+  realtime started;
+  realtime window_start;
+  realtime window_end;
+  bmcr_loops_mon_pkg::record_t record;
+  logic [IndexW-1:0] first;
+  logic [IndexW-1:0] last;
+  logic [IndexW-1:0] index;
+  logic [IndexW-1:0] expected;
+  logic [47:0] due_ns;
+  int unsigned counted;
+  int unsigned unmatched;
+  int unsigned repeats;
+  int unsigned skipped;
+  int unsigned high_overshoots;
+  int unsigned sent;
+  bit matched;
+  real overshoot;
+  real ratio_ppm;
+  real hits;
+  watchdog_cycles = 64'd80_000_000;
+  timing_defaults();
+  timing_reference(0, 4, 0, 192, 48, 250_000);
+  stream_cfg[Stream] = stream_on(2, Rate48k, 3072, 256, 48, Frames, 250_000);
+  talker_cfg[Stream] = talker_default(PayloadRandom, Frames, 32'(rng.next()));
+  talker_cfg[Stream].drift_ppm = 1000.0;
+  talker_cfg[Stream].enable = 1'b0;
+  port_mode[Stream] = PortModel;
+  timing_silent_rest();
+  bringup(0);
+  timing_clear_irq_status();
+  start_talkers(1'b0);
+  timing_watch_start();
+  timing_wait_lock(timing_enable_at, TimingLockLimitUs, "meas_count_plus1000", took_us);
+  bmcr_loops_mon_pkg::clear();
+  timing_talker_start(Stream);
+  started = $realtime;
+  wait_us(SettleUs);
+  window_start = $realtime;
+  wait_us(WindowUs);
+  window_end = $realtime;
+  loops_read_ratio_ppm(Stream, ratio_ppm);
+  wait_us(EndUs);
+
+  // the window's measurements in order, each matched to the packet whose due time it carries
+  counted = 0;
+  unmatched = 0;
+  repeats = 0;
+  skipped = 0;
+  high_overshoots = 0;
+  foreach (bmcr_loops_mon_pkg::rate_records[i]) begin
+    record = bmcr_loops_mon_pkg::rate_records[i];
+    if (record.meas.stream != StreamW'(Stream)) continue;
+    if (record.at < window_start || record.at > window_end) continue;
+    due_ns = record.meas.due[TimeW-1:FracW];
+    matched = 1'b0;
+    expected = counted == 0 ? talker_newest[Stream] : last + IndexW'(Frames);
+    for (int d = 0; d < HistoryDepth && !matched; d++) begin
+      index = counted == 0 ? expected - IndexW'(d) : expected + IndexW'(d % 2 == 0 ? d / 2 : -(d + 1) / 2);
+      if (history_has(Stream, index) && history_due[Stream][index%HistoryDepth][47:0] == due_ns &&
+          (index - talker_cfg[Stream].first_index) % Frames == 0)
+        matched = 1'b1;
+    end
+    overshoot = real'(record.meas.overshoot) / 4294967296.0;
+    if (overshoot >= 1.0) high_overshoots++;
+    check(overshoot >= 0.0 && overshoot < 2.0, $sformatf(
+          "meas_count_plus1000: overshoot %0.6f samples outside [0, 2)", overshoot));
+    if (!matched) begin
+      unmatched++;
+      fail($sformatf(
+           "meas_count_plus1000: a measurement at %0t with due %0d ns matches no packet",
+           record.at,
+           due_ns
+           ));
+      continue;
+    end
+    if (counted == 0) first = index;
+    else if (index == last) begin
+      repeats++;
+      fail($sformatf("meas_count_plus1000: index %0d measured twice", index));
+    end else if (index != last + IndexW'(Frames)) begin
+      skipped += int'(index - last) / Frames - 1;
+      fail($sformatf(
+           "meas_count_plus1000: index %0d measured after %0d, %0d timestamps without a measurement",
+           index,
+           last,
+           int'(index - last) / Frames - 1
+           ));
+    end
+    last = index;
+    counted++;
+  end
+  sent = counted > 0 ? int'(last - first) / Frames + 1 : 0;
+  hits = WindowUs * 1.0e-6 * 48_000.0 * ratio_ppm * 1.0e-6 / 2.0;
+  note($sformatf(
+       "meas_count_plus1000: %0d timestamps sent from index %0d to %0d, %0d measurements, %0d unmatched, %0d repeated, %0d missing, %0d with an overshoot of one sample or more, RATIO %0.3f ppm, %0.1f skips of a timestamped index expected",
+       sent,
+       first,
+       last,
+       counted,
+       unmatched,
+       repeats,
+       skipped,
+       high_overshoots,
+       ratio_ppm,
+       hits
+       ));
+  check(counted >= 2000, $sformatf("meas_count_plus1000: only %0d measurements in the window",
+                                   counted));
+  check(counted == sent && unmatched == 0, $sformatf(
+        "meas_count_plus1000: %0d measurements for %0d timestamps", counted, sent));
+  check(ratio_ppm >= 990.0, $sformatf(
+        "meas_count_plus1000: RATIO %0.3f ppm, the window does not run at 1,000 ppm", ratio_ppm));
+  check(high_overshoots >= 2, $sformatf(
+        "meas_count_plus1000: %0d measurements with an overshoot of one sample or more, expected the skips",
+        high_overshoots));
+  check(model_aligned[Stream] && model_failures[Stream] == 0, $sformatf(
+        "meas_count_plus1000: port %0d slipped (%0d mismatches)", Stream, model_failures[Stream]));
+  timing_expect_clean("at the end");
+  timing_watch_run = 1'b0;
+  stop_talkers();
+  note($sformatf("figure meas_count_plus1000 %0d measurements for %0d timestamps", counted, sent));
+endtask
+
+// phase errors of the first reference measurements, departure - due - CODEC_LATENCY in ns
+function automatic void loops_note_errors(string what, int unsigned count);
+  string line;
+  longint error;
+  line = "";
+  foreach (bmcr_loops_mon_pkg::ref_records[i]) begin
+    if (i >= count) break;
+    error = longint'(bmcr_loops_mon_pkg::ref_records[i].meas.departure -
+                     bmcr_loops_mon_pkg::ref_records[i].meas.due) -
+        (longint'($signed(global_cfg.codec_latency_ns)) <<< FracW);
+    line = {line, $sformatf(" %0.0f", real'(error) / 65536.0)};
+  end
+  note($sformatf("%s: reference phase errors (ns):%s", what, line));
+endfunction
+
+// lock within 20 ms with 1 ms packets at the reset acquisition gains
+task automatic test_loops_lock_1ms(real ppm);
+  real took_us;
+  real worst;
+  real offset_ppm;
+  int unsigned before_lock;
+  string what;
+  what = $sformatf("lock_time_1ms at %0.0f ppm", ppm);
+  watchdog_cycles = 64'd26_000_000;
+  timing_defaults();
+  stream_cfg[0] = stream_on(8, Rate48k, 0, 256, 48, 48, 1_500_000);
+  talker_cfg[0] = talker_default(PayloadCode, 48, 32'(rng.next()));
+  port_mode[0] = PortIntegrity;
+  timing_silent_rest();
+  synth_set_ppm(ppm);
+  bmcr_loops_mon_pkg::clear();
+  bringup(0);
+  timing_clear_irq_status();
+  start_talkers(1'b0);
+  timing_watch_start();
+  timing_wait_lock(timing_enable_at, TimingLockLimitUs, what, took_us);
+  before_lock = bmcr_loops_mon_pkg::ref_records.size();
+  note($sformatf("%s: %0d reference measurements up to the lock or the end of the wait", what,
+                 before_lock));
+  loops_note_errors(what, 40);
+  if (took_us >= 0.0) begin
+    wait_us(3_000.0);
+    offset_ppm = timing_synth_offset_ppm(8);
+    note($sformatf("%s: synthesizer offset after lock %0.3f ppm", what, offset_ppm));
+    check(timing_abs(offset_ppm) <= 10.0, $sformatf(
+          "%s: synthesizer still %0.3f ppm off 3 ms after lock", what, offset_ppm));
+    timing_window_open(0);
+    fork
+      timing_hold_lock(what);
+    join_none
+    wait_us(10_000.0);
+    timing_hold_run = 1'b0;
+    worst = timing_window_close(0, $sformatf("%s, after lock", what));
+    check(timing_lock_fall.size() == 0, $sformatf("%s: lock dropped after it was declared", what));
+    timing_expect_clean("after lock");
+    expect_played(400);
+  end
+  timing_watch_run = 1'b0;
+  stop_talkers();
+  note($sformatf("figure %s lock %0.1f us", what, took_us));
+endtask
+
 task automatic tests_loops_run(input string name, output bit found);
   found = 1'b1;
   case (name)
+    "fill_offset": test_loops_fill_offset(1.0);
+    "fill_offset_minus": test_loops_fill_offset(-1.0);
+    "fill_offset_reset": test_loops_fill_offset_reset();
+    "meas_count_plus1000": test_loops_meas_count();
+    "lock_time_1ms": test_loops_lock_1ms(100.0);
+    "lock_time_1ms_minus": test_loops_lock_1ms(-100.0);
     default: found = 1'b0;
   endcase
 endtask

@@ -1,0 +1,69 @@
+`timescale 1ns / 1ps
+
+// measurement records seen at the loop units' ports, for the top-level loop tests
+package bmcr_loops_mon_pkg;
+
+  import bmcr_pkg::*;
+
+  typedef struct {
+    realtime at;
+    bmcr_meas_t meas;
+  } record_t;
+
+  record_t rate_records[$];
+  record_t ref_records[$];
+  int unsigned ratio_changes[NumStreams];
+
+  function automatic void clear();
+    rate_records.delete();
+    ref_records.delete();
+    foreach (ratio_changes[s]) ratio_changes[s] = 0;
+  endfunction
+
+endpackage
+
+module bmcr_loops_rate_mon
+  import bmcr_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic rate_meas_valid_i,
+    input bmcr_meas_t rate_meas_i
+);
+
+  always @(posedge clk_i) begin
+    if (rst_ni === 1'b1 && rate_meas_valid_i === 1'b1)
+      bmcr_loops_mon_pkg::rate_records.push_back('{$realtime, rate_meas_i});
+  end
+
+endmodule
+
+module bmcr_loops_servo_mon
+  import bmcr_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic ref_meas_valid_i,
+    input bmcr_meas_t ref_meas_i
+);
+
+  always @(posedge clk_i) begin
+    if (rst_ni === 1'b1 && ref_meas_valid_i === 1'b1)
+      bmcr_loops_mon_pkg::ref_records.push_back('{$realtime, ref_meas_i});
+  end
+
+endmodule
+
+bind bmcr_rate_est bmcr_loops_rate_mon loops_rate_mon (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .rate_meas_valid_i(rate_meas_valid_i),
+    .rate_meas_i(rate_meas_i)
+);
+
+bind bmcr_servo bmcr_loops_servo_mon loops_servo_mon (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .ref_meas_valid_i(ref_meas_valid_i),
+    .ref_meas_i(ref_meas_i)
+);
