@@ -387,7 +387,7 @@ package bmcr_loop_model_pkg;
 
       // fill loop
       trim_limit = limit_of(loop_ctl.fill_limit);
-      fill_error = longint'($signed(status[s].fill)) -
+      fill_error = longint'(meas.fill) -
           (longint'(stream_ctl[s].fill_target) <<< FracW);
       trim_integ[s] =
           clamp(trim_integ[s] + signed_shift(fill_error, loop_ctl.fill_ki_shift), trim_limit);

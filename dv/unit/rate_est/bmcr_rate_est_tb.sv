@@ -109,6 +109,9 @@ module bmcr_rate_est_tb;
   real fill_offset[NumStreams];
   real noise_units;
   int unsigned frames_per_meas;
+  bit status_fill_junk;
+  bit overshoot_wide;
+  int unsigned overshoots_high;
   longint due_time[NumStreams];
 
   // sampled linear loop of stream 1 without quantization
@@ -265,6 +268,22 @@ module bmcr_rate_est_tb;
     return $itor(stream_ctl[s].fill_target) + fill_offset[s] + lag[s];
   endfunction
 
+  // an overshoot in [0, 2) samples with 32 fraction bits, often at the edges of a sample
+  function automatic logic [63:0] wide_overshoot();
+    logic [63:0] value;
+    case ($urandom_range(0, 9))
+      0: value = 64'h0;
+      1: value = 64'h0_ffff_ffff;
+      2: value = 64'h1_0000_0000;
+      3: value = 64'h1_0000_0001;
+      4: value = 64'h1_ffff_ffff;
+      5: value = {31'd0, 1'b1, $urandom};
+      default: value = {31'd0, 1'($urandom), $urandom};
+    endcase
+    if (value >= 64'h1_0000_0000) overshoots_high++;
+    return value;
+  endfunction
+
   // one measurement of stream s from its plant
   task automatic send_meas(int s, bit wait_settle);
     bmcr_meas_t meas;
@@ -276,15 +295,16 @@ module bmcr_rate_est_tb;
     if (cycle - last_event_cycle[s] < int'(spacing)) idle(spacing);
     check_stream(s);
 
-    // fill level and timing of the read position
-    status[s].fill = 32'($rtoi(fill_samples(s) * 65536.0));
+    // the record's fill sample, which the status fill holds until the next one
+    meas.fill = 32'($rtoi(fill_samples(s) * 65536.0));
+    status[s].fill = status_fill_junk ? 32'($urandom) : meas.fill;
     model.status[s] = status[s];
     noise = 0.0;
     if (noise_units > 0.0) noise = noise_units * ($itor($urandom_range(0, 2000)) / 1000.0 - 1.0);
     offset_time = longint'(timing_offset[s] + lag[s] * frame_units(s) + noise);
 
     meas.stream = StreamW'(s);
-    meas.overshoot = $urandom;
+    meas.overshoot = overshoot_wide ? wide_overshoot() : $urandom;
     due_time[s] += (64'd125_000 << FracW) + 64'($urandom_range(0, 65535));
     meas.due = due_time[s];
     request = model.product_request(meas);
@@ -433,6 +453,9 @@ module bmcr_rate_est_tb;
     rate_meas_valid = 1'b0;
     rate_meas = '0;
     frames_per_meas = 6;
+    status_fill_junk = 0;
+    overshoot_wide = 0;
+    overshoots_high = 0;
     noise_units = 0.0;
     ready_percent = 100;
     delay_low = 2;
@@ -728,6 +751,63 @@ module bmcr_rate_est_tb;
     run_rounds(20, 1'b1);
   endtask
 
+  // Overshoots of up to two samples, as a ratio above one gives when floor(x) steps over the
+  // head's index. The product job's operands, the ratios and the phase errors follow the model,
+  // and the loops still reach the talkers' rates.
+  task automatic test_overshoot();
+    int unsigned width;
+    width = $bits(rate_meas.overshoot);
+    start(5);
+    if (width < 34)
+      fail($sformatf(
+           "bmcr_meas_t.overshoot has %0d bits, the specification gives 34 with 32 fraction bits",
+           width));
+    overshoot_wide = 1;
+    for (int s = 0; s < NumStreams; s++)
+      reset_plant(s, $itor($urandom_range(0, 1600)) * PpmUnits - 800.0 * PpmUnits, $itor(
+                  $urandom_range(0, 20000)) * 65536.0 - 10000.0 * 65536.0, 0.0);
+    global_ctl.ref_select = 2'd0;
+    apply_inputs();
+    run_rounds(3000, 1'b1);
+
+    // every rate, so every frame period operand
+    for (int r = 0; r < 3; r++) begin
+      for (int s = 1; s < NumStreams; s++) status[s].state = StWaiting;
+      apply_inputs();
+      for (int s = 1; s < NumStreams; s++) begin
+        stream_ctl[s].rate = bmcr_rate_e'(r);
+        status[s].state = StPlaying;
+        reset_plant(s, talker_offset[s], timing_offset[s], 0.0);
+      end
+      period = NominalPeriod + 32'($urandom_range(0, 400_000)) - 32'd200_000;
+      apply_inputs();
+      run_rounds(3000, 1'b1);
+      for (int s = 1; s < NumStreams; s++)
+        check_within($sformatf("stream %0d ratio offset at rate %0d (ppm)", s, r), ratio_ppm(s),
+                     talker_offset[s] / PpmUnits, 0.5);
+    end
+    $display("%s: %0d overshoots of one sample or more", test_name, overshoots_high);
+    if (overshoots_high < 1000) fail($sformatf("only %0d overshoots of one sample or more",
+                                               overshoots_high));
+  endtask
+
+  // the fill loop takes the record's fill, whatever the status fill shows
+  task automatic test_fill_record();
+    start(5);
+    status_fill_junk = 1;
+    loop_ctl.fill_kp_shift = -6'sd8;
+    loop_ctl.fill_ki_shift = -6'sd4;
+    apply_inputs();
+    reset_plant(1, 50.0 * PpmUnits, 0.0, 0.3);
+    reset_plant(2, -80.0 * PpmUnits, 0.0, -0.25);
+    reset_plant(3, 10.0 * PpmUnits, 0.0, 1.5);
+    run_rounds(3000, 1'b1);
+    drain();
+    for (int s = 1; s < 3; s++)
+      check_within($sformatf("stream %0d fill error (samples)", s), fill_samples(s) - $itor(
+                   stream_ctl[s].fill_target), 0.0, 0.01);
+  endtask
+
   task automatic test_clamp();
     start(5);
     reset_plant(1, 2000.0 * PpmUnits, 0.0, 0.0);
@@ -1019,6 +1099,8 @@ module bmcr_rate_est_tb;
       "unit_rate_1ms": test_1ms();
       "unit_rate_fill": test_fill();
       "unit_rate_fill_plus10": test_fill_ten(1.0);
+      "unit_rate_fill_record": test_fill_record();
+      "unit_rate_overshoot": test_overshoot();
       "unit_rate_fill_minus10": test_fill_ten(-1.0);
       "unit_rate_clamp": test_clamp();
       "unit_rate_lock": test_lock();
