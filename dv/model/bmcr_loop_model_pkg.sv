@@ -9,9 +9,11 @@ package bmcr_loop_model_pkg;
   localparam longint RateLimit = 4_294_967;
   localparam int unsigned CountMax = 255;
   localparam int unsigned IdleMax = 65535;
-  localparam int unsigned OvershootShift = 9;
+  localparam int unsigned OvershootShift = 10;
+  localparam int unsigned OvershootTop = 32;
   localparam int unsigned PeriodShift = 9;
-  localparam int unsigned ProductShift = 14;
+  localparam int unsigned ProductShift = 13;
+  localparam int unsigned OffsetW = 48;
 
   typedef logic signed [ProdW-1:0] product_t;
 
@@ -59,6 +61,11 @@ package bmcr_loop_model_pkg;
   // departure - due - latency, modulo 2^64 and read as signed
   function automatic longint latency_units(bmcr_global_ctl_t global_ctl);
     return longint'($signed(global_ctl.codec_latency_ns)) <<< FracW;
+  endfunction
+
+  // a difference modulo 2^48, read as signed
+  function automatic longint wrap48(longint value);
+    return longint'($signed(value[OffsetW-1:0]));
   endfunction
 
   // one PI loop: integrator, output, saturation flags and lock counting
@@ -114,28 +121,39 @@ package bmcr_loop_model_pkg;
       out = clamp(sum, limit);
     endfunction
 
-    // returns one when the lock changed
+    // A good or bad error starts its run at one or extends the run in progress, and lock
+    // changes only at an error of the run's own kind. Returns one when the lock changed.
     function bit count(longint error, bmcr_loop_ctl_t loop_ctl);
       longint size;
+      bit good;
+      bit bad;
       size = magnitude(error);
-      if (size <= longint'(loop_ctl.lock_threshold)) begin
+      good = size <= longint'(loop_ctl.lock_threshold);
+      bad = !good && size > longint'(loop_ctl.unlock_threshold);
+      if (good) begin
         if (good_count < CountMax) good_count++;
         bad_count = 0;
-      end else if (size > longint'(loop_ctl.unlock_threshold)) begin
+      end else if (bad) begin
         if (bad_count < CountMax) bad_count++;
         good_count = 0;
       end else begin
         clear_counts();
       end
-      if (!locked && good_count >= loop_ctl.lock_count) begin
+      if (!locked && good && good_count >= loop_ctl.lock_count) begin
         set_lock(1);
         return 1;
       end
-      if (locked && bad_count >= loop_ctl.lock_count) begin
+      if (locked && bad && bad_count >= loop_ctl.lock_count) begin
         set_lock(0);
         return 1;
       end
       return 0;
+    endfunction
+
+    // the servo's tick without a measurement extends the run in progress
+    function void extend();
+      if (good_count > 0 && good_count < CountMax) good_count++;
+      if (bad_count > 0 && bad_count < CountMax) bad_count++;
     endfunction
   endclass
 
@@ -249,6 +267,7 @@ package bmcr_loop_model_pkg;
         idle_ticks = 0;
         holdover = 0;
       end else begin
+        loop.extend();
         if (idle_ticks < IdleMax) idle_ticks++;
         if (!holdover && idle_ticks >= loop_ctl.holdover_ticks) begin
           holdover = 1;
@@ -344,8 +363,10 @@ package bmcr_loop_model_pkg;
     function bmcr_prod_req_t product_request(bmcr_meas_t meas);
       bmcr_prod_req_t request;
       logic [PeriodW-1:0] frame_period;
+      logic [63:0] overshoot;
       frame_period = period >> frames_log2(stream_ctl[meas.stream].rate);
-      request.a = {1'b0, meas.overshoot[PosFracW-1:OvershootShift]};
+      overshoot = 64'(meas.overshoot);
+      request.a = {1'b0, overshoot[OvershootTop:OvershootShift]};
       request.b = ProdBW'(frame_period >> PeriodShift);
       return request;
     endfunction
@@ -366,8 +387,8 @@ package bmcr_loop_model_pkg;
       if (!resampled(s)) return 0;
       measurements[s]++;
       overshoot_time = longint'(product(product_request(meas))) >>> ProductShift;
-      offset_time = longint'(meas.departure) - overshoot_time - longint'(meas.due) -
-          latency_units(global_ctl);
+      offset_time = wrap48(longint'(meas.departure) - overshoot_time - longint'(meas.due) -
+                           latency_units(global_ctl));
 
       // first measurement: equilibrium, the offset takes the natural fill
       if (first[s]) begin
@@ -379,7 +400,7 @@ package bmcr_loop_model_pkg;
       end
 
       // timestamp loop
-      error = sat32(offset_time - offset[s] - theta[s]);
+      error = sat32(wrap48(offset_time - offset[s] - theta[s]));
       phase_error[s] = error;
       phase_error_known[s] = 1;
       loop[s].update(error, loop_ctl.rate_kp_shift, loop_ctl.rate_ki_shift, RateLimit);

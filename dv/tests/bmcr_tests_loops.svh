@@ -11,11 +11,56 @@ function automatic real loops_fill_of(logic [31:0] data);
   return real'($signed(data)) / 65536.0;
 endfunction
 
+realtime loops_fill_read_at[NumStreams][$];
+logic [31:0] loops_fill_read_value[NumStreams][$];
+
 task automatic loops_read_fill(int unsigned s, output real fill);
   logic [31:0] data;
   apb_read(stream_reg(s, RegFill), data);
+  loops_fill_read_at[s].push_back($realtime);
+  loops_fill_read_value[s].push_back(data);
   fill = loops_fill_of(data);
 endtask
+
+// FILL holds the latest sample, the one of the newest record or of the record still on its way
+function automatic void loops_check_fill_reads(int unsigned s, string what);
+  bmcr_loops_mon_pkg::record_t records[$];
+  int unsigned newest;
+  int unsigned wrong;
+  int unsigned compared;
+  foreach (bmcr_loops_mon_pkg::rate_records[i])
+    if (bmcr_loops_mon_pkg::rate_records[i].meas.stream == StreamW'(s))
+      records.push_back(bmcr_loops_mon_pkg::rate_records[i]);
+  newest = 0;
+  wrong = 0;
+  compared = 0;
+  foreach (loops_fill_read_at[s][i]) begin
+    while (newest + 1 < records.size() && records[newest+1].at <= loops_fill_read_at[s][i])
+      newest++;
+    if (records.size() < 2 || records[0].at > loops_fill_read_at[s][i] ||
+        newest + 1 >= records.size())
+      continue;
+    compared++;
+    if (loops_fill_read_value[s][i] !== records[newest].meas.fill &&
+        loops_fill_read_value[s][i] !== records[newest+1].meas.fill) begin
+      wrong++;
+      if (wrong <= 3)
+        fail($sformatf(
+             "%s: FILL 0x%08h at %0t, the latest records carry 0x%08h and 0x%08h",
+             what,
+             loops_fill_read_value[s][i],
+             loops_fill_read_at[s][i],
+             records[newest].meas.fill,
+             records[newest+1].meas.fill
+             ));
+    end
+  end
+  note($sformatf("%s: %0d FILL reads compared with the records, %0d differ", what, compared, wrong
+       ));
+  check(compared >= 100, $sformatf("%s: only %0d FILL reads compared with the records", what,
+                                   compared));
+  check(wrong == 0, $sformatf("%s: %0d FILL reads show no recorded sample", what, wrong));
+endfunction
 
 task automatic loops_read_ratio_ppm(int unsigned s, output real ppm);
   logic [31:0] data;
@@ -69,6 +114,7 @@ task automatic loops_fill_setup(real drift_ppm);
   talker_cfg[LoopsFillStream].enable = 1'b0;
   port_mode[LoopsFillStream] = PortModel;
   timing_silent_rest();
+  bmcr_loops_mon_pkg::clear();
 endtask
 
 // The network delay of the stream's packets changes by ten frames after its first measurement
@@ -162,6 +208,7 @@ task automatic loops_fill_end(string what, output real low, output real high,
         drift,
         LoopsRatioTolerancePpm + slope_ppm
         ));
+  loops_check_fill_reads(LoopsFillStream, what);
   check(model_aligned[LoopsFillStream] && model_failures[LoopsFillStream] == 0, $sformatf(
         "%s: port %0d slipped or repeated a sample (%0d mismatches)",
         what,
@@ -179,7 +226,7 @@ task automatic test_loops_fill_offset(real sign);
   real ratio_ppm;
   string what;
   what = sign > 0.0 ? "fill_offset" : "fill_offset_minus";
-  watchdog_cycles = 64'd56_000_000;
+  watchdog_cycles = 64'd48_000_000;
   loops_fill_setup(LoopsFillDriftPpm);
 
   // KP_SHIFT -4 and KI_SHIFT -7: a fill time constant of about 20 ms, against 32 ms of timestamp
@@ -187,14 +234,14 @@ task automatic test_loops_fill_offset(real sign);
   global_cfg.fill_shifts = {18'd0, 6'h39, 2'd0, 6'h3C};
   global_cfg.fill_limit = 32'h7FFF_FFFF;
   loops_fill_start_offset(sign, what, shifted, start_error);
-  while (timing_us_since(shifted) < 100_000.0) wait_us(1_000.0);
+  while (timing_us_since(shifted) < 80_000.0) wait_us(1_000.0);
   loops_fill_end(what, low, high, ratio_ppm);
   timing_expect_clean("at the end");
   expect_played(3000);
   timing_watch_run = 1'b0;
   stop_talkers();
   note($sformatf(
-       "figure %s start %0.3f, FILL %0.3f to %0.3f samples from the target 100 ms later, RATIO %0.3f ppm",
+       "figure %s start %0.3f, FILL %0.3f to %0.3f samples from the target 80 ms later, RATIO %0.3f ppm",
        what,
        start_error,
        low - real'(stream_cfg[LoopsFillStream].fill_target),
@@ -255,13 +302,14 @@ endtask
 
 // Every timestamp of a resampled stream at +1,000 ppm gives one measurement. The measurements
 // are taken at the rate estimator's rate_meas_valid_i and rate_meas_i and matched to the
-// talker's packets by their due times. With two-frame packets every other skip of floor(x)
-// falls on a timestamped index, once in about 42 ms.
+// talker's packets by their due times. At 192 kHz floor(x) steps over an index 192 times a
+// second, and with four-frame packets every fourth step falls on a timestamped index, once in
+// about 21 ms. The window leaves out the rate loop's first 25 ms and the last 2 ms.
 task automatic test_loops_meas_count();
   localparam int unsigned Stream = 1;
-  localparam int unsigned Frames = 2;
-  localparam real SettleUs = 30_000.0;
-  localparam real WindowUs = 126_000.0;
+  localparam int unsigned Frames = 4;
+  localparam real SettleUs = 25_000.0;
+  localparam real WindowUs = 70_000.0;
   localparam real EndUs = 2_000.0;
   real took_us;
   realtime started;
@@ -283,10 +331,10 @@ task automatic test_loops_meas_count();
   real overshoot;
   real ratio_ppm;
   real hits;
-  watchdog_cycles = 64'd80_000_000;
+  watchdog_cycles = 64'd50_000_000;
   timing_defaults();
   timing_reference(0, 4, 0, 192, 48, 250_000);
-  stream_cfg[Stream] = stream_on(2, Rate48k, 3072, 256, 48, Frames, 250_000);
+  stream_cfg[Stream] = stream_on(2, Rate192k, 3072, 256, 48, Frames, 250_000);
   talker_cfg[Stream] = talker_default(PayloadRandom, Frames, 32'(rng.next()));
   talker_cfg[Stream].drift_ppm = 1000.0;
   talker_cfg[Stream].enable = 1'b0;
@@ -356,7 +404,7 @@ task automatic test_loops_meas_count();
     counted++;
   end
   sent = counted > 0 ? int'(last - first) / Frames + 1 : 0;
-  hits = WindowUs * 1.0e-6 * 48_000.0 * ratio_ppm * 1.0e-6 / 2.0;
+  hits = WindowUs * 1.0e-6 * 192_000.0 * ratio_ppm * 1.0e-6 / real'(Frames);
   note($sformatf(
        "meas_count_plus1000: %0d timestamps sent from index %0d to %0d, %0d measurements, %0d unmatched, %0d repeated, %0d missing, %0d with an overshoot of one sample or more, RATIO %0.3f ppm, %0.1f skips of a timestamped index expected",
        sent,
@@ -370,7 +418,7 @@ task automatic test_loops_meas_count();
        ratio_ppm,
        hits
        ));
-  check(counted >= 2000, $sformatf("meas_count_plus1000: only %0d measurements in the window",
+  check(counted >= 3000, $sformatf("meas_count_plus1000: only %0d measurements in the window",
                                    counted));
   check(counted == sent && unmatched == 0, $sformatf(
         "meas_count_plus1000: %0d measurements for %0d timestamps", counted, sent));

@@ -623,7 +623,7 @@ module bmcr_servo_tb;
 
   // lock from a synthesizer 100 ppm off at the reset acquisition gains within 20 ms, over
   // starting errors across the half frame of both signs
-  task automatic test_lock_time();
+  task automatic test_lock_time(int unsigned every);
     localparam int unsigned Points = 20;
     localparam int unsigned TargetTicks = 160;
     longint half;
@@ -641,6 +641,7 @@ module bmcr_servo_tb;
         set_enable(1'b0);
         set_enable(1'b1);
         reset_plant(start_phase, offset);
+        meas_every = every;
         lock_tick = 0;
         for (int k = 0; k < 4 * TargetTicks && lock_tick == 0; k++) begin
           run_ticks(1);
@@ -675,9 +676,102 @@ module bmcr_servo_tb;
     end
     lock_ticks.sort();
     $display(
-        "%s: lock after %0d to %0d ticks, median %0d, from 100 ppm over %0d starts, %.2f ms worst, target %0d ticks (20 ms)",
-        test_name, lock_ticks[0], lock_ticks[$], lock_ticks[lock_ticks.size()/2],
+        "%s: measurement every %0d ticks, lock after %0d to %0d ticks, median %0d, from 100 ppm over %0d starts, %.2f ms worst, target %0d ticks (20 ms)",
+        test_name, every, lock_ticks[0], lock_ticks[$], lock_ticks[lock_ticks.size()/2],
         lock_ticks.size(), $itor(lock_ticks[$]) * 0.125, TargetTicks);
+  endtask
+
+  // a tick without a measurement, open loop
+  task automatic idle_tick();
+    idle(MeasOffset + MeasLimit + 8);
+    send_tick();
+  endtask
+
+  // one measurement, then ticks without one
+  task automatic sparse_update(longint error_units, int unsigned gap);
+    open_update(error_units);
+    repeat (gap) idle_tick();
+  endtask
+
+  // lock qualified over ticks: runs grow at every tick, lock and unlock only at an error of the
+  // run's own kind
+  task automatic test_lock_ticks();
+    bmcr_loop_ctl_t value;
+    start(5);
+    value = default_loop();
+    value.lock_threshold = 32'd1000;
+    value.unlock_threshold = 32'd5000;
+    value.lock_count = 8'd16;
+    value.holdover_ticks = 16'd200;
+    set_loop(value);
+
+    // 1 ms packets: good errors at ticks 0, 8 and 16, lock at the third
+    sparse_update(100, 7);
+    sparse_update(-100, 7);
+    expect_lock(0, "two good errors eight ticks apart");
+    sparse_update(0, 7);
+    expect_lock(1, "a good run of 17 ticks at the third good error");
+
+    // bad errors: the run grows between them, unlock at the third
+    sparse_update(6000, 7);
+    sparse_update(-6000, 7);
+    expect_lock(1, "a bad run of 16 ticks ending without a bad error");
+    sparse_update(6000, 7);
+    expect_lock(0, "a bad run of 17 ticks at the third bad error");
+
+    // an error between the thresholds ends the run, and idle ticks after it extend nothing
+    sparse_update(500, 7);
+    sparse_update(3000, 20);
+    sparse_update(500, 7);
+    sparse_update(500, 7);
+    expect_lock(0, "a good run of 16 ticks after a break, at no good error yet");
+    sparse_update(500, 0);
+    expect_lock(1, "a good run of 17 ticks after a break");
+
+    // a long gap extends the run, the first bad error after it unlocks
+    sparse_update(9000, 20);
+    expect_lock(1, "one bad error");
+    sparse_update(9000, 0);
+    expect_lock(0, "a bad run of 22 ticks");
+
+    // a step clears the runs, and its tick discards the measurement
+    sparse_update(200, 7);
+    sparse_update(200, 5);
+    send_step();
+    sparse_update(200, 7);
+    sparse_update(200, 7);
+    sparse_update(200, 7);
+    expect_lock(0, "a good run of 16 ticks after a step, at no good error yet");
+    sparse_update(200, 0);
+    expect_lock(1, "a good run of 17 ticks after a step");
+
+    // the runs saturate at 255 ticks, through holdover
+    value.holdover_ticks = 16'd40;
+    set_loop(value);
+    sparse_update(9000, 300);
+    expect_lock(0, "holdover after a bad error");
+    sparse_update(200, 0);
+    expect_lock(0, "one good error after a saturated bad run");
+    sparse_update(200, 300);
+    sparse_update(200, 0);
+    expect_lock(1, "a good run through holdover");
+
+    // one tick and 255 ticks
+    value.lock_count = 8'd1;
+    set_loop(value);
+    sparse_update(9000, 3);
+    expect_lock(0, "a bad error at a run length of one");
+    sparse_update(0, 3);
+    expect_lock(1, "a good error at a run length of one");
+    value.lock_count = 8'd255;
+    set_loop(value);
+    sparse_update(9000, 100);
+    sparse_update(9000, 150);
+    sparse_update(9000, 0);
+    sparse_update(9000, 0);
+    expect_lock(1, "a bad run of 254 ticks");
+    sparse_update(9000, 0);
+    expect_lock(0, "a bad run of 255 ticks");
   endtask
 
   task automatic holdover_run(int unsigned ticks_limit);
@@ -973,7 +1067,9 @@ module bmcr_servo_tb;
       "unit_servo_ramp": test_ramp();
       "unit_servo_1ms": test_1ms();
       "unit_servo_lock": test_lock();
-      "unit_servo_lock_time": test_lock_time();
+      "unit_servo_lock_time": test_lock_time(1);
+      "unit_servo_lock_time_1ms": test_lock_time(8);
+      "unit_servo_lock_ticks": test_lock_ticks();
       "unit_servo_holdover": test_holdover();
       "unit_servo_step": test_step();
       "unit_servo_realign": test_realign();
