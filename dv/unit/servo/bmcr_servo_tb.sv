@@ -163,15 +163,15 @@ module bmcr_servo_tb;
     repeat (cycles) @(negedge clk);
   endtask
 
-  // bumpless gear change: Y moves only by the new gains' own terms
+  // bumpless gear change: Y moves only by the terms of the gains in force at the next update
   task automatic check_gear_change(longint error_before, longint word_before, longint error_after,
-                                   longint word_after);
+                                   longint word_after, bit lock_in_force);
     longint allowed;
     longint moved;
     int unsigned kp;
     int unsigned ki;
-    kp = model.locked() ? loop_ctl.trk_kp_shift : loop_ctl.acq_kp_shift;
-    ki = model.locked() ? loop_ctl.trk_ki_shift : loop_ctl.acq_ki_shift;
+    kp = lock_in_force ? loop_ctl.trk_kp_shift : loop_ctl.acq_kp_shift;
+    ki = lock_in_force ? loop_ctl.trk_ki_shift : loop_ctl.acq_ki_shift;
     allowed = magnitude((error_after >>> kp) - (error_before >>> kp)) +
         magnitude(error_after >>> ki) + 2;
     moved = magnitude(word_after - word_before);
@@ -220,7 +220,7 @@ module bmcr_servo_tb;
     // the update after a change of lock by the counts continues without a step
     if (issued && word_arrived && fresh_before && !step_before) begin
       if (gear_pending && !model.loop.sat_high && !model.loop.sat_low)
-        check_gear_change(gear_error, gear_word, model.phase_error, observed_word);
+        check_gear_change(gear_error, gear_word, model.phase_error, observed_word, lock_before);
       gear_pending = model.locked() != lock_before && magnitude(model.integ()) < model.limit();
       gear_error = model.phase_error;
       gear_word = observed_word;
@@ -757,6 +757,7 @@ module bmcr_servo_tb;
     expect_lock(1, "a good run through holdover");
 
     // one tick and 255 ticks
+    value.holdover_ticks = 16'd400;
     value.lock_count = 8'd1;
     set_loop(value);
     sparse_update(9000, 3);
