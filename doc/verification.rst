@@ -91,10 +91,16 @@ Tests
      - directed cases found by mutation testing: packet outcome at exactly one ring, no timestamp from a packet without a committed first frame, the ``FILL`` register, a run-time commit of a playing stream, the skip of a lost group, and the first word-clock edges after a core reset
    * - ``unit_resampler*``
      - bit-exact outputs with random stalls, rounding and saturation, the table ends and mirror point at fraction zero, coefficient access timing, reset, and the precision figures below
+   * - ``lock_time_1ms``, ``lock_time_1ms_minus``
+     - lock within 20 ms with 1 ms packets from a synthesizer 100 ppm off, both signs, at the reset acquisition gains, then every reference sample within +/-100 ns for 10 ms
+   * - ``fill_offset``, ``fill_offset_minus``
+     - the network delay of a resampled stream's packets drops or rises by ten frames after its first measurement while the timestamps stay, with fill gains and trim limit written through ``FILL_SHIFTS`` and ``FILL_LIMIT``. After 80 ms ``FILL`` lies within +/-2 samples of the target, every ``FILL`` read equals the fill of the newest measurement record or of the one on its way, ``RATIO`` is at the talker's rate and no sample is played twice or skipped
+   * - ``meas_count_plus1000``
+     - a 192 kHz resampled stream at +1,000 ppm with four-frame packets. Over 70 ms, from 25 ms after the stream starts, every timestamp gives exactly one measurement at the rate estimator's ``rate_meas_i``, matched to its packet by the due time, with an overshoot in [0, 2) samples, and the steps of floor(x) over a timestamped index give overshoots of one sample or more
    * - ``unit_servo_*``
-     - bit-exact frequency words, responses against linear loop theory for 125 us and 1 ms measurement periods, lock, holdover, steps, realignment, clamps
+     - bit-exact frequency words, responses against linear loop theory for 125 us and 1 ms measurement periods, lock qualified over ticks with measurements at any spacing (``unit_servo_lock_ticks``), lock time from 100 ppm at 125 us and 1 ms measurement periods, holdover, steps, realignment, clamps
    * - ``unit_rate_*``
-     - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium
+     - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium, fill errors of +/-10 samples at the reset gains against the fill loop's theory (``unit_rate_fill_plus10``, ``unit_rate_fill_minus10``), the fill taken from the record and never from the status (``unit_rate_fill_record``), overshoots up to two samples at every rate (``unit_rate_overshoot``)
 
 Resampler precision
 -------------------

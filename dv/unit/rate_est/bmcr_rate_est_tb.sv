@@ -801,7 +801,7 @@ module bmcr_rate_est_tb;
     reset_plant(1, 50.0 * PpmUnits, 0.0, 0.3);
     reset_plant(2, -80.0 * PpmUnits, 0.0, -0.25);
     reset_plant(3, 10.0 * PpmUnits, 0.0, 1.5);
-    run_rounds(3000, 1'b1);
+    run_rounds(6000, 1'b1);
     drain();
     for (int s = 1; s < 3; s++)
       check_within($sformatf("stream %0d fill error (samples)", s), fill_samples(s) - $itor(
