@@ -27,6 +27,8 @@ Testbenches
 
 The model packages are ``bmcr_model_pkg`` (registers, commit checks, the ingress rules, rings and counters), ``bmcr_resampler_model_pkg`` (the resampler's arithmetic, bit-exact) and ``bmcr_loop_model_pkg`` (the servo and rate loops, bit-exact, with linear loop theory for their responses).
 
+Two monitors are bound to the servo and the rate estimator and record every measurement at their ports (``ref_meas_i``, ``rate_meas_i``) for the top-level loop tests.
+
 Reference samples encode their stream, channel and index, so the codec models prove that no sample is played twice or skipped once the stream is at full level, and that the mute ramp moves by one step per frame. Resampled outputs are compared with the resampler model applied to the samples that the talker sent, at the read position that the ratio gives.
 
 Tests
@@ -106,6 +108,50 @@ Resampler precision
 -------------------
 
 The precision tests drive the resampler RTL with the real coefficient table and a long 24-bit tone, with the read position advancing by a constant ratio. A Python check fits the ideal tone at the exact read positions to the output by least squares and measures the residual with a four-term Blackman-Harris window. THD+N is the residual power from 20 Hz to 20 kHz over the tone power, and the worst image is the largest residual spur up to half the sample rate. The same measurement of a SciPy floating-point model of the resampler shows the loss of the fixed-point arithmetic, and a spur of known level is injected to calibrate the measurement.
+
+Loop responses
+--------------
+
+The servo and rate estimator tests compare the recorded errors with the sampled linear loop of the same gains and with continuous loop theory from ``bmcr_loop_model_pkg``. The fill loop's theory integrates the timestamp loop and the fill loop together in continuous time, with the trim and its integrator clamped at ``FILL_LIMIT``. Once the timestamp loop has followed a change of theta, the fill moves by theta divided by the frame period, so on its own the fill loop is of first order with a time constant of the frame period times 2^``FILL_KI_SHIFT`` updates (5,208 updates, or 0.65 s with 125 us packets, at 48 kHz and the reset gains), and it leaves any fill error beyond ``FILL_LIMIT`` divided by the frame period. The ten-sample fill tests allow 5 % of the fill's move along the trajectory and 10 % on the time to half of the move, because the sampled loop runs a fraction of an update behind the continuous one and the timestamp loop's g*Kp of 0.03 shifts its timing by a few percent. The further 0.002 to 0.003 samples cover the truncation of the shifts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fill error of 10 samples at 48 kHz, reset shifts
+     - ``FILL_LIMIT``
+     - half of the move after
+     - fill error at the end
+   * - ``unit_rate_fill_plus10``, seed 1
+     - 655,360,000 (reset)
+     - 144 measurements
+     - 9.52 samples
+   * - ``unit_rate_fill_plus10``, seed 1
+     - 2^31 - 1
+     - 427 measurements
+     - 8.43 samples
+
+The estimator follows the theory, and the theory shows that the trim cannot take out more than 1.57 samples at 48 kHz whatever ``FILL_LIMIT`` is, so a fill error of ten samples stays outside the requirement's +/-2 samples. The figures come from ``make test TEST=unit_rate_fill_plus10 SEED=1``, and ``unit_rate_fill_minus10`` gives the same with the opposite sign.
+
+Long runs
+---------
+
+``dv/tests/long.tests`` holds runs that take too long for CI, and ``make test TEST_LISTS=dv/tests/long.tests TEST=name`` runs one of them. ``fill_offset_reset`` is ``fill_offset`` at the reset gains, run until the 10 ms means of ``FILL`` have moved by less than 0.05 samples over 40 ms, or for at most 1.5 s after the disturbance. A fill loop that could take out the whole error would need several of its 0.65 s time constants, hence the list outside CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - ``FILL`` before, target 64
+     - ``FILL`` after the delay change
+     - settled
+     - ``FILL`` at the end
+   * - ``make test TEST_LISTS=dv/tests/long.tests TEST=fill_offset_reset SEED=1``
+     - 59.0
+     - 71.0
+     - 62 ms after the change
+     - 71.30 to 71.32, 7.3 samples above the target
+
+The fill loop takes out its 0.48 samples of trim and stops, so the run fails the requirement's +/-2 samples. Note also that ``FILL`` sat 5 samples under the target before the disturbance, because the stream starts at its target at the top of the packet sawtooth while ``FILL`` is sampled in the measurement frame, some frames after a packet has arrived.
 
 Mutation testing
 ----------------

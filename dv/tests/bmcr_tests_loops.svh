@@ -34,7 +34,7 @@ function automatic void loops_check_fill_reads(int unsigned s, string what);
   newest = 0;
   wrong = 0;
   compared = 0;
-  foreach (loops_fill_read_at[s][i]) begin
+  for (int i = 0; i < loops_fill_read_at[s].size(); i++) begin
     while (newest + 1 < records.size() && records[newest+1].at <= loops_fill_read_at[s][i])
       newest++;
     if (records.size() < 2 || records[0].at > loops_fill_read_at[s][i] ||
@@ -300,11 +300,100 @@ task automatic test_loops_fill_offset_reset();
        ));
 endtask
 
+// measurements of one stream matched to the talker's packets by their due times, while the
+// talker's history still holds them
+int unsigned loops_match_cursor;
+int unsigned loops_match_counted;
+int unsigned loops_match_unmatched;
+int unsigned loops_match_repeats;
+int unsigned loops_match_missing;
+int unsigned loops_match_high;
+int unsigned loops_match_outside;
+logic [IndexW-1:0] loops_match_first;
+logic [IndexW-1:0] loops_match_last;
+
+function automatic void loops_match_clear();
+  loops_match_cursor = 0;
+  loops_match_counted = 0;
+  loops_match_unmatched = 0;
+  loops_match_repeats = 0;
+  loops_match_missing = 0;
+  loops_match_high = 0;
+  loops_match_outside = 0;
+endfunction
+
+function automatic void loops_match_records(int unsigned s, int unsigned frames,
+                                            realtime window_start, realtime window_end);
+  bmcr_loops_mon_pkg::record_t record;
+  logic [IndexW-1:0] index;
+  logic [IndexW-1:0] expected;
+  logic [47:0] due_ns;
+  logic [63:0] overshoot;
+  bit matched;
+  int unsigned gap;
+  while (loops_match_cursor < bmcr_loops_mon_pkg::rate_records.size()) begin
+    record = bmcr_loops_mon_pkg::rate_records[loops_match_cursor];
+    loops_match_cursor++;
+    if (record.meas.stream != StreamW'(s)) continue;
+    if (record.at < window_start || record.at > window_end) continue;
+
+    // the overshoot in [0, 2) samples
+    overshoot = 64'(record.meas.overshoot);
+    if (overshoot >= 64'h1_0000_0000) loops_match_high++;
+    if (overshoot >= 64'h2_0000_0000) begin
+      loops_match_outside++;
+      if (loops_match_outside <= 3)
+        fail($sformatf("meas_count_plus1000: overshoot 0x%0h at %0t, beyond two samples",
+                       overshoot, record.at));
+    end
+
+    // the packet of that due time, looked for next to the one expected
+    due_ns = record.meas.due[TimeW-1:FracW];
+    expected = loops_match_counted == 0 ? talker_newest[s] :
+        loops_match_last + IndexW'(frames);
+    matched = 1'b0;
+    for (int d = 0; d < HistoryDepth && !matched; d++) begin
+      if (loops_match_counted == 0) index = expected - IndexW'(d);
+      else index = expected + IndexW'((d % 2 == 0) ? d / 2 : -(d + 1) / 2);
+      matched = history_has(s, index) && history_due[s][index%HistoryDepth][47:0] == due_ns &&
+          (index - talker_cfg[s].first_index) % frames == 0;
+    end
+    if (!matched) begin
+      loops_match_unmatched++;
+      if (loops_match_unmatched <= 3)
+        fail($sformatf("meas_count_plus1000: a measurement at %0t with due %0d ns matches no packet",
+                       record.at, due_ns));
+      continue;
+    end
+    if (loops_match_counted == 0) begin
+      loops_match_first = index;
+    end else if (index == loops_match_last) begin
+      loops_match_repeats++;
+      if (loops_match_repeats <= 3)
+        fail($sformatf("meas_count_plus1000: index %0d measured twice", index));
+    end else if (index != loops_match_last + IndexW'(frames)) begin
+      gap = int'(index - loops_match_last) / frames - 1;
+      loops_match_missing += gap;
+      note($sformatf(
+           "meas_count_plus1000: index %0d measured at %0t with overshoot 0x%0h after index %0d, %0d timestamps between without a measurement",
+           index,
+           record.at,
+           overshoot,
+           loops_match_last,
+           gap
+           ));
+    end
+    loops_match_last = index;
+    loops_match_counted++;
+  end
+endfunction
+
 // Every timestamp of a resampled stream at +1,000 ppm gives one measurement. The measurements
 // are taken at the rate estimator's rate_meas_valid_i and rate_meas_i and matched to the
 // talker's packets by their due times. At 192 kHz floor(x) steps over an index 192 times a
-// second, and with four-frame packets every fourth step falls on a timestamped index, once in
-// about 21 ms. The window leaves out the rate loop's first 25 ms and the last 2 ms.
+// second at +1,000 ppm, and with four-frame packets every fourth step falls on a timestamped
+// index, once in about 21 ms. The window leaves out the rate loop's first 25 ms and the last
+// 2 ms. The fill loop may hold the ratio some tens of ppm under the talker's.
 task automatic test_loops_meas_count();
   localparam int unsigned Stream = 1;
   localparam int unsigned Frames = 4;
@@ -312,23 +401,9 @@ task automatic test_loops_meas_count();
   localparam real WindowUs = 70_000.0;
   localparam real EndUs = 2_000.0;
   real took_us;
-  realtime started;
   realtime window_start;
   realtime window_end;
-  bmcr_loops_mon_pkg::record_t record;
-  logic [IndexW-1:0] first;
-  logic [IndexW-1:0] last;
-  logic [IndexW-1:0] index;
-  logic [IndexW-1:0] expected;
-  logic [47:0] due_ns;
-  int unsigned counted;
-  int unsigned unmatched;
-  int unsigned repeats;
-  int unsigned skipped;
-  int unsigned high_overshoots;
   int unsigned sent;
-  bit matched;
-  real overshoot;
   real ratio_ppm;
   real hits;
   watchdog_cycles = 64'd50_000_000;
@@ -346,93 +421,58 @@ task automatic test_loops_meas_count();
   timing_watch_start();
   timing_wait_lock(timing_enable_at, TimingLockLimitUs, "meas_count_plus1000", took_us);
   bmcr_loops_mon_pkg::clear();
+  loops_match_clear();
   timing_talker_start(Stream);
-  started = $realtime;
   wait_us(SettleUs);
   window_start = $realtime;
-  wait_us(WindowUs);
-  window_end = $realtime;
+  window_end = window_start + WindowUs * 1000.0 * SimPerLocalNs;
+  while ($realtime < window_end) begin
+    wait_us(2_000.0);
+    loops_match_records(Stream, Frames, window_start, window_end);
+  end
   loops_read_ratio_ppm(Stream, ratio_ppm);
   wait_us(EndUs);
+  loops_match_records(Stream, Frames, window_start, window_end);
 
-  // the window's measurements in order, each matched to the packet whose due time it carries
-  counted = 0;
-  unmatched = 0;
-  repeats = 0;
-  skipped = 0;
-  high_overshoots = 0;
-  foreach (bmcr_loops_mon_pkg::rate_records[i]) begin
-    record = bmcr_loops_mon_pkg::rate_records[i];
-    if (record.meas.stream != StreamW'(Stream)) continue;
-    if (record.at < window_start || record.at > window_end) continue;
-    due_ns = record.meas.due[TimeW-1:FracW];
-    matched = 1'b0;
-    expected = counted == 0 ? talker_newest[Stream] : last + IndexW'(Frames);
-    for (int d = 0; d < HistoryDepth && !matched; d++) begin
-      index = counted == 0 ? expected - IndexW'(d) : expected + IndexW'(d % 2 == 0 ? d / 2 : -(d + 1) / 2);
-      if (history_has(Stream, index) && history_due[Stream][index%HistoryDepth][47:0] == due_ns &&
-          (index - talker_cfg[Stream].first_index) % Frames == 0)
-        matched = 1'b1;
-    end
-    overshoot = real'(record.meas.overshoot) / 4294967296.0;
-    if (overshoot >= 1.0) high_overshoots++;
-    check(overshoot >= 0.0 && overshoot < 2.0, $sformatf(
-          "meas_count_plus1000: overshoot %0.6f samples outside [0, 2)", overshoot));
-    if (!matched) begin
-      unmatched++;
-      fail($sformatf(
-           "meas_count_plus1000: a measurement at %0t with due %0d ns matches no packet",
-           record.at,
-           due_ns
-           ));
-      continue;
-    end
-    if (counted == 0) first = index;
-    else if (index == last) begin
-      repeats++;
-      fail($sformatf("meas_count_plus1000: index %0d measured twice", index));
-    end else if (index != last + IndexW'(Frames)) begin
-      skipped += int'(index - last) / Frames - 1;
-      fail($sformatf(
-           "meas_count_plus1000: index %0d measured after %0d, %0d timestamps without a measurement",
-           index,
-           last,
-           int'(index - last) / Frames - 1
-           ));
-    end
-    last = index;
-    counted++;
-  end
-  sent = counted > 0 ? int'(last - first) / Frames + 1 : 0;
+  sent = loops_match_counted > 0 ? int'(loops_match_last - loops_match_first) / Frames + 1 : 0;
   hits = WindowUs * 1.0e-6 * 192_000.0 * ratio_ppm * 1.0e-6 / real'(Frames);
   note($sformatf(
-       "meas_count_plus1000: %0d timestamps sent from index %0d to %0d, %0d measurements, %0d unmatched, %0d repeated, %0d missing, %0d with an overshoot of one sample or more, RATIO %0.3f ppm, %0.1f skips of a timestamped index expected",
+       "meas_count_plus1000: %0d timestamps sent from index %0d to %0d, %0d measurements, %0d unmatched, %0d repeated, %0d missing, %0d with an overshoot of one sample or more, RATIO %0.3f ppm, %0.1f steps over a timestamped index expected",
        sent,
-       first,
-       last,
-       counted,
-       unmatched,
-       repeats,
-       skipped,
-       high_overshoots,
+       loops_match_first,
+       loops_match_last,
+       loops_match_counted,
+       loops_match_unmatched,
+       loops_match_repeats,
+       loops_match_missing,
+       loops_match_high,
        ratio_ppm,
        hits
        ));
-  check(counted >= 3000, $sformatf("meas_count_plus1000: only %0d measurements in the window",
-                                   counted));
-  check(counted == sent && unmatched == 0, $sformatf(
-        "meas_count_plus1000: %0d measurements for %0d timestamps", counted, sent));
-  check(ratio_ppm >= 990.0, $sformatf(
-        "meas_count_plus1000: RATIO %0.3f ppm, the window does not run at 1,000 ppm", ratio_ppm));
-  check(high_overshoots >= 2, $sformatf(
-        "meas_count_plus1000: %0d measurements with an overshoot of one sample or more, expected the skips",
-        high_overshoots));
+  check(loops_match_counted >= 3000, $sformatf(
+        "meas_count_plus1000: only %0d measurements in the window", loops_match_counted));
+  check(loops_match_counted == sent && loops_match_unmatched == 0 && loops_match_repeats == 0,
+        $sformatf(
+        "meas_count_plus1000: %0d measurements for %0d timestamps (%0d unmatched, %0d repeated)",
+        loops_match_counted,
+        sent,
+        loops_match_unmatched,
+        loops_match_repeats
+        ));
+  check(loops_match_outside == 0, $sformatf(
+        "meas_count_plus1000: %0d overshoots of two samples or more", loops_match_outside));
+  check(ratio_ppm >= 900.0, $sformatf(
+        "meas_count_plus1000: RATIO %0.3f ppm, the window does not run near 1,000 ppm", ratio_ppm));
+  check(loops_match_high >= 2, $sformatf(
+        "meas_count_plus1000: %0d measurements with an overshoot of one sample or more, expected the steps over timestamped indices",
+        loops_match_high));
   check(model_aligned[Stream] && model_failures[Stream] == 0, $sformatf(
         "meas_count_plus1000: port %0d slipped (%0d mismatches)", Stream, model_failures[Stream]));
   timing_expect_clean("at the end");
   timing_watch_run = 1'b0;
   stop_talkers();
-  note($sformatf("figure meas_count_plus1000 %0d measurements for %0d timestamps", counted, sent));
+  note($sformatf("figure meas_count_plus1000 %0d measurements for %0d timestamps",
+                 loops_match_counted, sent));
 endtask
 
 // phase errors of the first reference measurements, departure - due - CODEC_LATENCY in ns
