@@ -111,7 +111,7 @@ Per-stream state that moves into a register array is read at the start of a visi
      - 6,000
    * - rate estimator
      - 6,218
-     - Per-stream loop state in one register array, read and written once per measurement, and every width cut to what the loop arithmetic needs.
+     - Per-stream loop state in one register array, read and written once per measurement, and every width cut to what the loop arithmetic needs. Three measurement slots instead of four, U and O kept modulo 2^48 and the frame period taken when a measurement starts. ``make synth`` gave 5,400 cells with 1,262 registers, over the budget, because the loop state of the four streams alone holds 828 flops, about 2,500 cells with their enables and output inverters.
      - 4,400
    * - resampler
      - 3,424
@@ -119,11 +119,11 @@ Per-stream state that moves into a register array is read at the start of a visi
      - 3,450
    * - servo
      - 2,181
-     - lock qualified over elapsed ticks
+     - Lock qualified over elapsed ticks, and the adder and comparator selects registered with a carry-select adder for timing. ``make synth`` gave 2,268 cells with 413 registers.
      - 2,300
    * - time base
      - 2,104
-     - widths of the stored edge and tick times cut to what their comparisons need
+     - Widths of the stored edge and tick times cut to what their comparisons need: the tick grid modulo 2^36 units, the upper halves of local time compared as they arrive, and no copy of the latency or of the step window. ``make synth`` gave 1,703 cells with 575 registers.
      - 1,900
    * - framer and reset synchronizers
      - 44
@@ -263,7 +263,7 @@ The increment is the last advance of local time that was not a step. An advance 
 
 A rising edge of the synchronized word clock is timestamped with the registered local time of the cycle in which the edge is detected, minus the mean latency from the pin to that cycle. The latency is L + 1/2 increments, where L is the number of whole cycles between the synchronizer's first flop and the detection cycle, and it is formed by shifts and adds of the increment.
 
-The tick grid is anchored at the first local time after reset or after a step, and ``tick_o`` pulses in the first cycle whose local time has reached the next grid point, which then moves on by 125,000 ns.
+The tick grid is anchored at the first local time after reset or after a step, and ``tick_o`` pulses in the first cycle whose local time has reached the next grid point, which then moves on by 125,000 ns. Because the next grid point never lies more than about one tick from local time, the grid and the samples it is compared with are kept modulo 2^36 of the time unit (about 1.05 ms), and the comparison is made on the sign of their 36-bit difference.
 
 Scheduler
 ---------
@@ -431,7 +431,13 @@ Measurement records
 
 While the reference plays, a produced frame whose read index equals the queue head's index records the due time and the frame's position f in its group, and pops the head. Heads that the read index has passed are popped unused. When the port reports the start of that group, ``ref_meas_o`` carries the departure ``E + f * P / F`` and the due time, with ``overshoot`` zero. A group that was missed gives no record.
 
-For a resampled stream, the frame in which floor(x) first reaches or passes the head's index records the due time, f and the overshoot, which is x minus that index with 32 fraction bits, and pops the head. Its report gives ``rate_meas_o`` in the same way.
+For a resampled stream, every timestamp that reaches the head of the queue while the stream plays gives exactly one measurement. It is recorded in the first frame in which floor(x) reaches or passes the head's index, with the due time, f and the overshoot, and the head is popped. The overshoot is x minus the index, unsigned with 2 integer and 32 fraction bits. A stream holds one record per group, so a head that is passed while its group already has a record stays at the head and is recorded in the first frame of the next group, with the overshoot of that frame. At 48 kHz a group is one frame, so a second head passed in the same frame is recorded in the next frame. Its report gives ``rate_meas_o`` in the same way.
+
+The overshoot is below two samples while the stream's timestamps lie at least one group apart, because the ratio is at most 1 + 1,000 ppm. These heads are popped unused:
+
+* heads whose index lies below floor(x) at the start of the stream (``commit_index - fill_target``, or i when the old reference goes on in place), since the read position passed them before the stream played,
+* a head that floor(x) has passed by four samples or more, whose overshoot does not fit the record,
+* heads passed while the stream ramps down for a change of reference.
 
 Fill
 ~~~~
@@ -611,16 +617,16 @@ One datapath serves the four streams in turn. Each stream has a ratio integrator
 
 A measurement of stream s is handled as follows:
 
-#. The overshoot, which lies in [0, 2) samples, is turned into time by one product job: ``a = {0, overshoot[32:10]}`` (24 bits) and ``b = frame_period >> 9`` (23 bits), where the frame period is ``period_i`` shifted right by log2 of the stream's frames per group, and ``ov = (a * b) >>> 13`` in 2^-16 ns. ``period_i`` and the stream's rate are taken when the estimator starts the measurement, which is less than 300 cycles after it arrived and so after the same word-clock edge. For a frame period below 2^31 (a word clock above 30.5 kHz) ov is nonnegative and lies below the exact product of overshoot and frame period by less than 1,537 units (24 ps).
-#. ``U = departure - ov - due - (CODEC_LATENCY << 16)`` modulo 2^48, read as signed. Due times are extended against local time within 2^31 ns, so U keeps its true value for codec latencies below about 2 ms.
+#. The overshoot, which lies in [0, 4) samples, is turned into time by one product job and one addition: ``a = overshoot[33:10]`` and ``b = frame_period >> 9``, where the frame period is ``period_i`` shifted right by log2 of the stream's frames per group, and ``ov = (A * b) >> 13`` in 2^-16 ns, with A the 24 bits of a read as unsigned. The multiplier reads a as signed, so when ``overshoot[33]`` is set the estimator adds ``b << 11`` to ``(a * b) >>> 13``, which gives the same ov. ``period_i`` and the stream's rate are taken when the estimator starts the measurement, which is less than 300 cycles after it arrived and so after the same word-clock edge. For a frame period below 2^31 (a word clock above 30.5 kHz) ov lies below the exact product of overshoot and frame period by less than 1,537 units (24 ps) for overshoots below two samples and by less than 2,561 units (40 ps) below four.
+#. ``U = departure - ov - due - (CODEC_LATENCY << 16)`` modulo 2^48, read as signed. Due times are extended against local time within 2^31 ns, late packets are dropped and a ring holds far less than a second of audio, so U keeps its true value for any codec latency below one second.
 #. If the first flag is set, ``O = U``, theta and T are zero, R stays zero and the flag is cleared. The stream starts at equilibrium and its ratio stays one. O holds the difference between the natural fill and the fill target, which can be far larger than the trim range.
 #. Otherwise ``E = sat32(U - O - theta)``, the difference taken modulo 2^48 and read as signed. ``P = E >>> RATE_KP_SHIFT`` and ``D = E >>> RATE_KI_SHIFT`` update R and the ratio offset exactly as the servo updates I and Y, with the fixed limit of 4,294,967 (1,000 ppm), and ``ratio = 2^32 + offset``. The fill error is ``F = fill - (FILL_TARGET << 16)`` in samples with 16 fraction bits, where fill is exactly the measurement's own ``fill`` field, never ``status_i``. With ``sh(v, k)`` an arithmetic right shift by k for k of zero or more, and a left shift by -k saturated to 32 bits otherwise, ``T = clamp(T + sh(F, FILL_KI_SHIFT), -M, M)`` and ``theta = clamp(-(T + sh(F, FILL_KP_SHIFT)), -M, M)`` with M = ``FILL_LIMIT``. Lock follows the servo with the same thresholds and ``LOCK_COUNT``, but the runs are counted in measurements of the stream, since the estimator has no tick. Its timestamp loop settles over tens of milliseconds at any packet interval, so a count of measurements never sets its lock time.
 
 So a sample that leaves late raises the ratio and the stream reads faster, and a ring that holds more than its target lowers theta, which does the same.
 
-The fill of a stream is its commit index minus its read position, in samples with 16 fraction bits, signed 32 bits. It is sampled in the frame that records a timestamp measurement, after that frame's advance of the read position, and the record carries it as ``bmcr_meas_t.fill``. The stream's ``FILL`` register shows the same sample, so the fill loop and software see one value per measurement.
+The fill loop therefore sees one definition of fill, the one of section Scheduler, Fill: the commit index minus the read position in samples with 16 fraction bits, signed 32 bits, sampled in the frame that records the measurement and carried in the record as ``bmcr_meas_t.fill``. The stream's ``FILL`` register shows the same sample.
 
-The estimator holds three measurements, one per resampled stream, and finishes each within 300 cycles, waits for the product job and the other streams included. It therefore takes every measurement as long as no stream sends its next one within 300 cycles of the last, and the scheduler sends at most one per stream and word-clock period (one record per report). With 1-frame packets at 192 kHz a stream has four timestamps per word-clock period, of which one is measured, so the rate loop sees at most one measurement per stream and word-clock period (48 kHz) whatever the packet size. The servo takes a measurement within 8 cycles, and ticks are at least 16 cycles apart.
+The estimator holds three measurements, one per resampled stream, and finishes each within 300 cycles, waits for the product job and the other streams included. It therefore takes every measurement as long as no stream sends its next one within 300 cycles of the last. The scheduler holds one record per stream and group and sends it on the group's report, so a stream sends at most one measurement per word-clock period (8,000 cycles). With 1-frame packets at 192 kHz a stream has four timestamps per word-clock period, and the scheduler records them one per group, so the rate loop sees at most one measurement per stream and word-clock period (48 kHz) whatever the packet size, and none is dropped as long as the timestamps do not come faster than that on average. The servo takes a measurement within 8 cycles, and ticks are at least 16 cycles apart.
 
 Codec port and framer
 ---------------------
