@@ -10,7 +10,7 @@ package bmcr_loop_model_pkg;
   localparam int unsigned CountMax = 255;
   localparam int unsigned IdleMax = 65535;
   localparam int unsigned OvershootShift = 10;
-  localparam int unsigned OvershootTop = 32;
+  localparam int unsigned OvershootTop = 33;
   localparam int unsigned PeriodShift = 9;
   localparam int unsigned ProductShift = 13;
   localparam int unsigned OffsetW = 48;
@@ -375,10 +375,19 @@ package bmcr_loop_model_pkg;
       return ProdW'(longint'(request.a) * longint'(request.b));
     endfunction
 
+    // the overshoot in 2^-16 ns, with the operand a read as unsigned
+    function longint overshoot_time(bmcr_meas_t meas);
+      bmcr_prod_req_t request;
+      longint whole;
+      request = product_request(meas);
+      whole = longint'({1'b0, request.a}) * longint'(request.b);
+      return whole >>> ProductShift;
+    endfunction
+
     // returns one when the measurement was used
     function bit measure(bmcr_meas_t meas);
       int s;
-      longint overshoot_time;
+      longint overshoot_units;
       longint offset_time;
       longint error;
       longint fill_error;
@@ -386,8 +395,8 @@ package bmcr_loop_model_pkg;
       s = int'(meas.stream);
       if (!resampled(s)) return 0;
       measurements[s]++;
-      overshoot_time = longint'(product(product_request(meas))) >>> ProductShift;
-      offset_time = wrap48(longint'(meas.departure) - overshoot_time - longint'(meas.due) -
+      overshoot_units = overshoot_time(meas);
+      offset_time = wrap48(longint'(meas.departure) - overshoot_units - longint'(meas.due) -
                            latency_units(global_ctl));
 
       // first measurement: equilibrium, the offset takes the natural fill

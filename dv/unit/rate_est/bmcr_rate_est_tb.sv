@@ -268,16 +268,20 @@ module bmcr_rate_est_tb;
     return $itor(stream_ctl[s].fill_target) + fill_offset[s] + lag[s];
   endfunction
 
-  // an overshoot in [0, 2) samples with 32 fraction bits, often at the edges of a sample
+  // an overshoot in [0, 4) samples with 32 fraction bits, often at the edges of a sample and
+  // mostly below two
   function automatic logic [63:0] wide_overshoot();
     logic [63:0] value;
-    case ($urandom_range(0, 9))
+    case ($urandom_range(0, 11))
       0: value = 64'h0;
       1: value = 64'h0_ffff_ffff;
       2: value = 64'h1_0000_0000;
       3: value = 64'h1_0000_0001;
       4: value = 64'h1_ffff_ffff;
-      5: value = {31'd0, 1'b1, $urandom};
+      5: value = 64'h2_0000_0000;
+      6: value = 64'h3_ffff_ffff;
+      7: value = {30'd0, 2'($urandom), $urandom};
+      8: value = {31'd0, 1'b1, $urandom};
       default: value = {31'd0, 1'($urandom), $urandom};
     endcase
     if (value >= 64'h1_0000_0000) overshoots_high++;
@@ -308,7 +312,7 @@ module bmcr_rate_est_tb;
     due_time[s] += (64'd125_000 << FracW) + 64'($urandom_range(0, 65535));
     meas.due = due_time[s];
     request = model.product_request(meas);
-    overshoot_time = longint'(model.product(request)) >>> ProductShift;
+    overshoot_time = model.overshoot_time(meas);
     meas.departure =
         bmcr_time_t'(due_time[s] + latency_units(global_ctl) + overshoot_time + offset_time);
 
@@ -751,8 +755,8 @@ module bmcr_rate_est_tb;
     run_rounds(20, 1'b1);
   endtask
 
-  // Overshoots of up to two samples, as a ratio above one gives when floor(x) steps over the
-  // head's index. The product job's operands, the ratios and the phase errors follow the model,
+  // Overshoots of up to four samples, as a ratio above one gives when floor(x) steps over the
+  // head's index or a head waits for the next group. The product job's operands, the ratios and the phase errors follow the model,
   // and the loops still reach the talkers' rates.
   task automatic test_overshoot();
     int unsigned width;
