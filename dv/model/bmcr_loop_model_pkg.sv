@@ -9,9 +9,11 @@ package bmcr_loop_model_pkg;
   localparam longint RateLimit = 4_294_967;
   localparam int unsigned CountMax = 255;
   localparam int unsigned IdleMax = 65535;
-  localparam int unsigned OvershootShift = 9;
+  localparam int unsigned OvershootShift = 10;
+  localparam int unsigned OvershootTop = 33;
   localparam int unsigned PeriodShift = 9;
-  localparam int unsigned ProductShift = 14;
+  localparam int unsigned ProductShift = 13;
+  localparam int unsigned OffsetW = 48;
 
   typedef logic signed [ProdW-1:0] product_t;
 
@@ -59,6 +61,11 @@ package bmcr_loop_model_pkg;
   // departure - due - latency, modulo 2^64 and read as signed
   function automatic longint latency_units(bmcr_global_ctl_t global_ctl);
     return longint'($signed(global_ctl.codec_latency_ns)) <<< FracW;
+  endfunction
+
+  // a difference modulo 2^48, read as signed
+  function automatic longint wrap48(longint value);
+    return longint'($signed(value[OffsetW-1:0]));
   endfunction
 
   // one PI loop: integrator, output, saturation flags and lock counting
@@ -114,28 +121,39 @@ package bmcr_loop_model_pkg;
       out = clamp(sum, limit);
     endfunction
 
-    // returns one when the lock changed
+    // A good or bad error starts its run at one or extends the run in progress, and lock
+    // changes only at an error of the run's own kind. Returns one when the lock changed.
     function bit count(longint error, bmcr_loop_ctl_t loop_ctl);
       longint size;
+      bit good;
+      bit bad;
       size = magnitude(error);
-      if (size <= longint'(loop_ctl.lock_threshold)) begin
+      good = size <= longint'(loop_ctl.lock_threshold);
+      bad = !good && size > longint'(loop_ctl.unlock_threshold);
+      if (good) begin
         if (good_count < CountMax) good_count++;
         bad_count = 0;
-      end else if (size > longint'(loop_ctl.unlock_threshold)) begin
+      end else if (bad) begin
         if (bad_count < CountMax) bad_count++;
         good_count = 0;
       end else begin
         clear_counts();
       end
-      if (!locked && good_count >= loop_ctl.lock_count) begin
+      if (!locked && good && good_count >= loop_ctl.lock_count) begin
         set_lock(1);
         return 1;
       end
-      if (locked && bad_count >= loop_ctl.lock_count) begin
+      if (locked && bad && bad_count >= loop_ctl.lock_count) begin
         set_lock(0);
         return 1;
       end
       return 0;
+    endfunction
+
+    // the servo's tick without a measurement extends the run in progress
+    function void extend();
+      if (good_count > 0 && good_count < CountMax) good_count++;
+      if (bad_count > 0 && bad_count < CountMax) bad_count++;
     endfunction
   endclass
 
@@ -249,6 +267,7 @@ package bmcr_loop_model_pkg;
         idle_ticks = 0;
         holdover = 0;
       end else begin
+        loop.extend();
         if (idle_ticks < IdleMax) idle_ticks++;
         if (!holdover && idle_ticks >= loop_ctl.holdover_ticks) begin
           holdover = 1;
@@ -344,8 +363,10 @@ package bmcr_loop_model_pkg;
     function bmcr_prod_req_t product_request(bmcr_meas_t meas);
       bmcr_prod_req_t request;
       logic [PeriodW-1:0] frame_period;
+      logic [63:0] overshoot;
       frame_period = period >> frames_log2(stream_ctl[meas.stream].rate);
-      request.a = {1'b0, meas.overshoot[PosFracW-1:OvershootShift]};
+      overshoot = 64'(meas.overshoot);
+      request.a = {1'b0, overshoot[OvershootTop:OvershootShift]};
       request.b = ProdBW'(frame_period >> PeriodShift);
       return request;
     endfunction
@@ -354,10 +375,19 @@ package bmcr_loop_model_pkg;
       return ProdW'(longint'(request.a) * longint'(request.b));
     endfunction
 
+    // the overshoot in 2^-16 ns, with the operand a read as unsigned
+    function longint overshoot_time(bmcr_meas_t meas);
+      bmcr_prod_req_t request;
+      longint whole;
+      request = product_request(meas);
+      whole = longint'({1'b0, request.a}) * longint'(request.b);
+      return whole >>> ProductShift;
+    endfunction
+
     // returns one when the measurement was used
     function bit measure(bmcr_meas_t meas);
       int s;
-      longint overshoot_time;
+      longint overshoot_units;
       longint offset_time;
       longint error;
       longint fill_error;
@@ -365,9 +395,9 @@ package bmcr_loop_model_pkg;
       s = int'(meas.stream);
       if (!resampled(s)) return 0;
       measurements[s]++;
-      overshoot_time = longint'(product(product_request(meas))) >>> ProductShift;
-      offset_time = longint'(meas.departure) - overshoot_time - longint'(meas.due) -
-          latency_units(global_ctl);
+      overshoot_units = overshoot_time(meas);
+      offset_time = wrap48(longint'(meas.departure) - overshoot_units - longint'(meas.due) -
+                           latency_units(global_ctl));
 
       // first measurement: equilibrium, the offset takes the natural fill
       if (first[s]) begin
@@ -379,7 +409,7 @@ package bmcr_loop_model_pkg;
       end
 
       // timestamp loop
-      error = sat32(offset_time - offset[s] - theta[s]);
+      error = sat32(wrap48(offset_time - offset[s] - theta[s]));
       phase_error[s] = error;
       phase_error_known[s] = 1;
       loop[s].update(error, loop_ctl.rate_kp_shift, loop_ctl.rate_ki_shift, RateLimit);
@@ -387,7 +417,7 @@ package bmcr_loop_model_pkg;
 
       // fill loop
       trim_limit = limit_of(loop_ctl.fill_limit);
-      fill_error = longint'($signed(status[s].fill)) -
+      fill_error = longint'(meas.fill) -
           (longint'(stream_ctl[s].fill_target) <<< FracW);
       trim_integ[s] =
           clamp(trim_integ[s] + signed_shift(fill_error, loop_ctl.fill_ki_shift), trim_limit);
@@ -468,6 +498,78 @@ package bmcr_loop_model_pkg;
     end
     result.final_mean = tail_sum / $itor(ticks - tail);
     return result;
+  endfunction
+
+  // The timestamp loop and the fill loop of one stream together, continuous in updates and
+  // without quantization. The read position lags by L samples, which moves by frames x (talker -
+  // Y) x 2^-32 per update. The timestamp loop sees L x frame - theta, the fill loop sees
+  // fill0 + L, and theta and T keep their clamp at the trim limit. A change of theta moves the
+  // fill by theta / frame once the timestamp loop has followed it, so the fill loop alone is of
+  // first order with a time constant of frame / 2^-FILL_KI_SHIFT updates, and a fill error
+  // beyond limit / frame is left over.
+  function automatic void fill_response(real frame, real frames, real talker, real fill0,
+                                        int unsigned rate_kp, int unsigned rate_ki, int fill_kp,
+                                        int fill_ki, real limit, int unsigned updates,
+                                        ref real fill[$]);
+    real kpr;
+    real kir;
+    real kpf;
+    real kif;
+    real lag;
+    real integ;
+    real trim;
+    real dt;
+    real state[3];
+    real slope[4][3];
+    real probe[3];
+    kpr = 2.0 ** (-$itor(rate_kp));
+    kir = 2.0 ** (-$itor(rate_ki));
+    kpf = 2.0 ** (-$itor(fill_kp));
+    kif = 2.0 ** (-$itor(fill_ki));
+    lag = 0.0;
+    integ = 0.0;
+    trim = 0.0;
+    dt = 0.05;
+    fill.delete();
+    for (int unsigned n = 0; n < updates; n++) begin
+      fill.push_back(fill0 + lag);
+      for (int i = 0; i < 20; i++) begin
+        state = '{lag, integ, trim};
+        for (int k = 0; k < 4; k++) begin
+          real scale;
+          scale = (k == 0) ? 0.0 : (k == 3) ? dt : dt / 2.0;
+          for (int j = 0; j < 3; j++) probe[j] = state[j] + ((k == 0) ? 0.0 : scale * slope[k-1][j]);
+          fill_slope(probe, frame, frames, talker, fill0, kpr, kir, kpf, kif, limit, slope[k]);
+        end
+        lag += dt / 6.0 * (slope[0][0] + 2.0 * slope[1][0] + 2.0 * slope[2][0] + slope[3][0]);
+        integ += dt / 6.0 * (slope[0][1] + 2.0 * slope[1][1] + 2.0 * slope[2][1] + slope[3][1]);
+        trim += dt / 6.0 * (slope[0][2] + 2.0 * slope[1][2] + 2.0 * slope[2][2] + slope[3][2]);
+        if (trim > limit) trim = limit;
+        if (trim < -limit) trim = -limit;
+      end
+    end
+  endfunction
+
+  function automatic void fill_slope(real probe[3], real frame, real frames, real talker,
+                                     real fill0, real kpr, real kir, real kpf, real kif,
+                                     real limit, output real slope[3]);
+    real fill_units;
+    real theta;
+    real error;
+    real out;
+    fill_units = (fill0 + probe[0]) * 65536.0;
+    theta = -(probe[2] + kpf * fill_units);
+    if (theta > limit) theta = limit;
+    if (theta < -limit) theta = -limit;
+    error = probe[0] * frame - theta;
+    out = probe[1] + kpr * error;
+    if (out > $itor(RateLimit)) out = $itor(RateLimit);
+    if (out < -$itor(RateLimit)) out = -$itor(RateLimit);
+    slope[0] = frames * (talker - out) / 4294967296.0;
+    slope[1] = kir * error;
+    slope[2] = kif * fill_units;
+    if ((probe[2] >= limit && slope[2] > 0.0) || (probe[2] <= -limit && slope[2] < 0.0))
+      slope[2] = 0.0;
   endfunction
 
   // the recorded closed loop, measurement k at tick k x every

@@ -249,6 +249,9 @@ module bmcr_tb;
   int talker_fault_arg[NumStreams];
   bit talkers_run;
 
+  // extra network delay of a talker's packets, leaving their timestamps alone
+  real talker_delay_ns[NumStreams];
+
   task automatic talker_fault_next(int unsigned s, fault_e kind, int argument);
     talker_fault[s] = kind;
     talker_fault_arg[s] = argument;
@@ -348,6 +351,7 @@ module bmcr_tb;
         frame = frame + talker_cfg[s].frames;
       end
       send = start + real'(frame) * frame_sim + source.uniform() * talker_cfg[s].jitter_ns * SimPerLocalNs;
+      send = send + talker_delay_ns[s] * SimPerLocalNs;
       if (send > $realtime) #(send - $realtime);
       if (!talkers_run) break;
       foreach (burst[b]) begin
@@ -1191,6 +1195,7 @@ module bmcr_tb;
       port_mode[s] = PortUnchecked;
       port_ramp_check[s] = 1'b1;
       talker_fault[s] = FaultNone;
+      talker_delay_ns[s] = 0.0;
     end
     global_cfg = global_default();
     reference_stream = 0;
@@ -1202,6 +1207,8 @@ module bmcr_tb;
   `include "dv/tests/bmcr_tests_errors.svh"
   `include "dv/tests/bmcr_tests_timing.svh"
   `include "dv/tests/bmcr_tests_mutants.svh"
+  `include "dv/tests/bmcr_tests_review.svh"
+  `include "dv/tests/bmcr_tests_loops.svh"
 
   task automatic run_test(string name);
     bit found;
@@ -1217,6 +1224,8 @@ module bmcr_tb;
     if (!found) tests_errors_run(name, found);
     if (!found) tests_timing_run(name, found);
     if (!found) tests_mutants_run(name, found);
+    if (!found) tests_review_run(name, found);
+    if (!found) tests_loops_run(name, found);
     if (!found) $fatal(1, "unknown test %s", name);
   endtask
 

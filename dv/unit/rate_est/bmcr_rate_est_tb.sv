@@ -109,6 +109,9 @@ module bmcr_rate_est_tb;
   real fill_offset[NumStreams];
   real noise_units;
   int unsigned frames_per_meas;
+  bit status_fill_junk;
+  bit overshoot_wide;
+  int unsigned overshoots_high;
   longint due_time[NumStreams];
 
   // sampled linear loop of stream 1 without quantization
@@ -265,6 +268,26 @@ module bmcr_rate_est_tb;
     return $itor(stream_ctl[s].fill_target) + fill_offset[s] + lag[s];
   endfunction
 
+  // an overshoot in [0, 4) samples with 32 fraction bits, often at the edges of a sample and
+  // mostly below two
+  function automatic logic [63:0] wide_overshoot();
+    logic [63:0] value;
+    case ($urandom_range(0, 11))
+      0: value = 64'h0;
+      1: value = 64'h0_ffff_ffff;
+      2: value = 64'h1_0000_0000;
+      3: value = 64'h1_0000_0001;
+      4: value = 64'h1_ffff_ffff;
+      5: value = 64'h2_0000_0000;
+      6: value = 64'h3_ffff_ffff;
+      7: value = {30'd0, 2'($urandom), $urandom};
+      8: value = {31'd0, 1'b1, $urandom};
+      default: value = {31'd0, 1'($urandom), $urandom};
+    endcase
+    if (value >= 64'h1_0000_0000) overshoots_high++;
+    return value;
+  endfunction
+
   // one measurement of stream s from its plant
   task automatic send_meas(int s, bit wait_settle);
     bmcr_meas_t meas;
@@ -276,19 +299,20 @@ module bmcr_rate_est_tb;
     if (cycle - last_event_cycle[s] < int'(spacing)) idle(spacing);
     check_stream(s);
 
-    // fill level and timing of the read position
-    status[s].fill = 32'($rtoi(fill_samples(s) * 65536.0));
+    // the record's fill sample, which the status fill holds until the next one
+    meas.fill = 32'($rtoi(fill_samples(s) * 65536.0));
+    status[s].fill = status_fill_junk ? 32'($urandom) : meas.fill;
     model.status[s] = status[s];
     noise = 0.0;
     if (noise_units > 0.0) noise = noise_units * ($itor($urandom_range(0, 2000)) / 1000.0 - 1.0);
     offset_time = longint'(timing_offset[s] + lag[s] * frame_units(s) + noise);
 
     meas.stream = StreamW'(s);
-    meas.overshoot = $urandom;
+    meas.overshoot = overshoot_wide ? wide_overshoot() : $urandom;
     due_time[s] += (64'd125_000 << FracW) + 64'($urandom_range(0, 65535));
     meas.due = due_time[s];
     request = model.product_request(meas);
-    overshoot_time = longint'(model.product(request)) >>> ProductShift;
+    overshoot_time = model.overshoot_time(meas);
     meas.departure =
         bmcr_time_t'(due_time[s] + latency_units(global_ctl) + overshoot_time + offset_time);
 
@@ -433,6 +457,9 @@ module bmcr_rate_est_tb;
     rate_meas_valid = 1'b0;
     rate_meas = '0;
     frames_per_meas = 6;
+    status_fill_junk = 0;
+    overshoot_wide = 0;
+    overshoots_high = 0;
     noise_units = 0.0;
     ready_percent = 100;
     delay_low = 2;
@@ -561,6 +588,80 @@ module bmcr_rate_est_tb;
     check_within("ratio offset (ppm)", ratio_units(1) / PpmUnits, talker / PpmUnits, 0.2);
   endtask
 
+  // Stream 1 from a fill error of fill0 samples against the continuous theory of both loops,
+  // the other streams alongside. The sampled loop runs a fraction of an update behind the
+  // continuous one and the rate loop's g x Kp of 0.03 shifts its timing by a few percent, so the
+  // trajectory may deviate by 5 percent of the fill's move and the half-way time by 10 percent.
+  // The shifts truncate by less than one unit of 2^-16 samples per update, which the 0.003 and
+  // 0.002 samples cover.
+  task automatic fill_response_check(string kind, real fill0, real talker,
+                                     int unsigned measurements);
+    int streams[$];
+    real theory[$];
+    real seen[$];
+    real move;
+    real deviation;
+    real limit;
+    real leftover;
+    int half_seen;
+    int half_theory;
+    for (int s = 1; s < NumStreams; s++) begin
+      reset_plant(s, (s == 1) ? talker : $itor($urandom_range(0, 400)
+                  ) * PpmUnits - 200.0 * PpmUnits, (s == 1) ? 0.0 : $itor($urandom_range(0, 20000)
+                  ) * 65536.0 - 10000.0 * 65536.0, 0.0);
+      streams.push_back(s);
+    end
+    fill_offset[1] = fill0;
+    for (int k = 0; k < measurements; k++) begin
+      seen.push_back(fill_samples(1) - $itor(stream_ctl[1].fill_target));
+      run_round(streams, 1'b1);
+    end
+    drain();
+
+    limit = $itor(limit_of(loop_ctl.fill_limit));
+    fill_response(frame_units(1), $itor(frames_per_meas), talker, fill0, loop_ctl.rate_kp_shift,
+                  loop_ctl.rate_ki_shift, int'(loop_ctl.fill_kp_shift), int'(
+                  loop_ctl.fill_ki_shift), limit, measurements, theory);
+    leftover = fill0 - ((fill0 > 0.0) ? 1.0 : -1.0) * limit / frame_units(1);
+    if (leftover * fill0 < 0.0) leftover = 0.0;
+    $display(
+        "%s: %s, fill time constant %.0f measurements, trim limit %.3f samples, %.3f samples left over",
+        test_name, kind, 2.0 ** $itor(int'(loop_ctl.fill_ki_shift)) * frame_units(1) / 65536.0,
+        limit / frame_units(1), leftover);
+
+    move = theory[$] - theory[0];
+    deviation = 0.0;
+    half_seen = -1;
+    half_theory = -1;
+    foreach (seen[k]) begin
+      real gap;
+      gap = seen[k] - theory[k];
+      if (gap < 0.0) gap = -gap;
+      if (gap > deviation) deviation = gap;
+      if (half_seen < 0 && (seen[k] - seen[0]) / move >= 0.5) half_seen = k;
+      if (half_theory < 0 && (theory[k] - theory[0]) / move >= 0.5) half_theory = k;
+    end
+    check_within("start fill error (samples)", seen[0], fill0, 0.001);
+    check_within("largest deviation from the theory (samples)", deviation, 0.0,
+                 0.05 * (move < 0.0 ? -move : move) + 0.003);
+    check_within("half-way time (measurements)", $itor(half_seen), $itor(half_theory),
+                 0.10 * $itor(half_theory) + 2.0);
+    check_within("end fill error (samples)", seen[$], theory[$], 0.01 * (move < 0.0 ? -move : move
+                 ) + 0.002);
+    check_within("end fill error against the trim limit (samples)", seen[$], leftover, 0.01);
+    check_within("ratio offset (ppm)", ratio_ppm(1), talker / PpmUnits, 0.2);
+  endtask
+
+  // a fill error of ten samples at the reset gains, with the reset and the largest trim limit
+  task automatic test_fill_ten(real sign);
+    start(5);
+    fill_response_check("reset gains and trim limit", sign * 10.0, 20.0 * PpmUnits, 1500);
+    start(5);
+    loop_ctl.fill_limit = 32'h7fff_ffff;
+    apply_inputs();
+    fill_response_check("reset gains, largest trim limit", sign * 10.0, -20.0 * PpmUnits, 3000);
+  endtask
+
   // tests
   task automatic test_loop();
     start(5);
@@ -652,6 +753,63 @@ module bmcr_rate_est_tb;
     apply_inputs();
     fill_offset[2] -= 6000.0;
     run_rounds(20, 1'b1);
+  endtask
+
+  // Overshoots of up to four samples, as a ratio above one gives when floor(x) steps over the
+  // head's index or a head waits for the next group. The product job's operands, the ratios and the phase errors follow the model,
+  // and the loops still reach the talkers' rates.
+  task automatic test_overshoot();
+    int unsigned width;
+    width = $bits(rate_meas.overshoot);
+    start(5);
+    if (width < 34)
+      fail($sformatf(
+           "bmcr_meas_t.overshoot has %0d bits, the specification gives 34 with 32 fraction bits",
+           width));
+    overshoot_wide = 1;
+    for (int s = 0; s < NumStreams; s++)
+      reset_plant(s, $itor($urandom_range(0, 1600)) * PpmUnits - 800.0 * PpmUnits, $itor(
+                  $urandom_range(0, 20000)) * 65536.0 - 10000.0 * 65536.0, 0.0);
+    global_ctl.ref_select = 2'd0;
+    apply_inputs();
+    run_rounds(3000, 1'b1);
+
+    // every rate, so every frame period operand
+    for (int r = 0; r < 3; r++) begin
+      for (int s = 1; s < NumStreams; s++) status[s].state = StWaiting;
+      apply_inputs();
+      for (int s = 1; s < NumStreams; s++) begin
+        stream_ctl[s].rate = bmcr_rate_e'(r);
+        status[s].state = StPlaying;
+        reset_plant(s, talker_offset[s], timing_offset[s], 0.0);
+      end
+      period = NominalPeriod + 32'($urandom_range(0, 400_000)) - 32'd200_000;
+      apply_inputs();
+      run_rounds(3000, 1'b1);
+      for (int s = 1; s < NumStreams; s++)
+        check_within($sformatf("stream %0d ratio offset at rate %0d (ppm)", s, r), ratio_ppm(s),
+                     talker_offset[s] / PpmUnits, 0.5);
+    end
+    $display("%s: %0d overshoots of one sample or more", test_name, overshoots_high);
+    if (overshoots_high < 1000) fail($sformatf("only %0d overshoots of one sample or more",
+                                               overshoots_high));
+  endtask
+
+  // the fill loop takes the record's fill, whatever the status fill shows
+  task automatic test_fill_record();
+    start(5);
+    status_fill_junk = 1;
+    loop_ctl.fill_kp_shift = -6'sd8;
+    loop_ctl.fill_ki_shift = -6'sd4;
+    apply_inputs();
+    reset_plant(1, 50.0 * PpmUnits, 0.0, 0.3);
+    reset_plant(2, -80.0 * PpmUnits, 0.0, -0.25);
+    reset_plant(3, 10.0 * PpmUnits, 0.0, 1.5);
+    run_rounds(6000, 1'b1);
+    drain();
+    for (int s = 1; s < 3; s++)
+      check_within($sformatf("stream %0d fill error (samples)", s), fill_samples(s) - $itor(
+                   stream_ctl[s].fill_target), 0.0, 0.01);
   endtask
 
   task automatic test_clamp();
@@ -944,6 +1102,10 @@ module bmcr_rate_est_tb;
       "unit_rate_loop": test_loop();
       "unit_rate_1ms": test_1ms();
       "unit_rate_fill": test_fill();
+      "unit_rate_fill_plus10": test_fill_ten(1.0);
+      "unit_rate_fill_record": test_fill_record();
+      "unit_rate_overshoot": test_overshoot();
+      "unit_rate_fill_minus10": test_fill_ten(-1.0);
       "unit_rate_clamp": test_clamp();
       "unit_rate_lock": test_lock();
       "unit_rate_status": test_status();
