@@ -332,19 +332,21 @@ module bmcr_servo
   assign latency_low  = {global_ctl_i.codec_latency_ns[LatencyShift-1:0], LatencyShift'(0)};
   assign latency_high = HalfW'($signed(global_ctl_i.codec_latency_ns[HalfW-1:LatencyShift]));
 
-  // the integrate step adds D unless the measurement is stale or D winds up;
-  // the gate is decided one step ahead from the D that work takes, to keep it
-  // off the carry chain
-  logic integrate_gate_q;
+  // work enters operand y in the output step, and in the integrate step
+  // unless the measurement is stale or D winds up; that gate is decided one
+  // step ahead from the D that work takes, and a select of its own halves the
+  // load on the output select
+  logic work_y_sel_q;
 
   assign windup = (saturated_high_q && !shifted_q[ErrorW-1] && shifted_q != '0) ||
       (saturated_low_q && shifted_q[ErrorW-1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      integrate_gate_q <= 1'b0;
+      work_y_sel_q <= 1'b0;
     end else begin
-      integrate_gate_q <= state_q == SeqTickIntegral && enable && work_fresh_q && !windup;
+      work_y_sel_q <= (state_q == SeqTickIntegral && enable && work_fresh_q && !windup) ||
+          state_d == SeqTickOutput;
     end
   end
 
@@ -359,8 +361,7 @@ module bmcr_servo
       ({WorkW{adder_sel_q.clamp_output}} & work_q);
   assign operand_y = ({WorkW{adder_sel_q.latency_low}} & WorkW'(latency_low)) |
       ({WorkW{adder_sel_q.latency_high}} & WorkW'(latency_high)) |
-      ({WorkW{integrate_gate_q}} & work_q) |
-      ({WorkW{adder_sel_q.add_output}} & work_q) |
+      ({WorkW{work_y_sel_q}} & work_q) |
       ({WorkW{adder_sel_q.clamp_output}} & WorkW'(shifted_q));
   assign carry_in = adder_sel_q.latency_low || (adder_sel_q.borrow_high && !meas_borrow_q) ||
       (adder_sel_q.latency_high && chain_q) || adder_sel_q.clamp_output;
