@@ -132,6 +132,22 @@ The servo and rate estimator tests compare the recorded errors with the sampled 
 
 The estimator follows the theory, and the theory shows that the trim cannot take out more than 1.57 samples at 48 kHz whatever ``FILL_LIMIT`` is, so a fill error of ten samples stays outside the requirement's +/-2 samples. The figures come from ``make test TEST=unit_rate_fill_plus10 SEED=1``, and ``unit_rate_fill_minus10`` gives the same with the opposite sign.
 
+The top-level loop tests give these results with seed 1, each measured by ``make test TEST=name SEED=1``. All five fail the requirement or the specification and are listed in ``dv/tests/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - ``lock_time_1ms``, ``lock_time_1ms_minus``
+     - no lock within 40 ms. After the saturated slew the phase error swings by about +/-500 ns around zero, because with one measurement per 8 ticks the reset acquisition gains give g*Kp = 3.8.
+   * - ``fill_offset``
+     - ``FILL`` 7.2 samples over the target after the delay change and 7.25 samples over it 80 ms later. ``FILL`` is sampled in the frame in which floor(x) reaches a packet's first index, so it moves in steps of ``PACKET_FRAMES`` and the trim of at most 1.57 samples cannot move it.
+   * - ``fill_offset_minus``
+     - ``FILL`` 10.8 samples under the target after the delay change and 10.6 under it 80 ms later
+   * - ``meas_count_plus1000``
+     - 3,360 measurements for 3,363 timestamps, and 1,501 overshoots of two samples or more, where the timestamps lie one group apart
+
 Long runs
 ---------
 
