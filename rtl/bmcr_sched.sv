@@ -52,7 +52,6 @@ module bmcr_sched
   localparam int unsigned CountW = FifoCountW + 1;
   localparam int unsigned JobDepth = 2;
   localparam int unsigned RawW = SlotW + 3;
-  localparam int unsigned FillW = IndexW + FracW;
   localparam logic [ShiftW-1:0] ShiftMute = ShiftW'(MuteShift);
   localparam logic [IndexW-1:0] Window = IndexW'(HistoryTaps);
   localparam logic [IndexW-1:0] Ahead = IndexW'(HistoryTaps + 1);
@@ -109,7 +108,7 @@ module bmcr_sched
   logic prep_head_stale_q;
   logic [OvershootW-PosFracW-1:0] prep_head_whole_q;
   logic [TsIndexW-1:0] start_index[NumStreams];
-  logic signed [ErrorW-1:0] prep_fill_q;
+  logic signed [ErrorW-1:0] prep_fill;
   logic [NumStreams-1:0] look_ahead_q;
   logic [PosW-1:0] pos[NumStreams];
   logic [NumStreams-1:0] resampled;
@@ -130,7 +129,6 @@ module bmcr_sched
         .resync_i         (resync_i[s]),
         .realign_i        (realign_i),
         .ref_change_o     (ref_take[s]),
-        .ratio_i          (ratio_i[s]),
         .edge_i           (edge_i),
         .live_i           (port_live_i[s]),
         .report_valid_i   (report_valid_i[s]),
@@ -155,9 +153,10 @@ module bmcr_sched
         .prep_head_stale_i(prep_head_stale_q),
         .prep_head_whole_i(prep_head_whole_q),
         .start_index_o    (start_index[s]),
-        .prep_fill_i      (prep_fill_q),
+        .prep_fill_i      (prep_fill),
         .look_ahead_i     (look_ahead_q[s]),
         .pos_o            (pos[s]),
+        .ratio_i          (ratio_i[s]),
         .resampled_o      (resampled[s]),
         .offer_valid_o    (offer_valid[s]),
         .offer_job_o      (offer_job[s]),
@@ -417,15 +416,14 @@ module bmcr_sched
   assign fill_high = !fill_whole_q[IndexW-1] && (fill_whole_q > FillMax);
   assign fill_low  = fill_whole_q[IndexW-1] && (fill_whole_q < ~FillMax);
 
-  always_ff @(posedge clk_i) begin
-    if (prep_stage_q == PrepSlot) begin
-      if (fill_high) begin
-        prep_fill_q <= {1'b0, {(ErrorW - 1) {1'b1}}};
-      end else if (fill_low) begin
-        prep_fill_q <= {1'b1, {(ErrorW - 1) {1'b0}}};
-      end else begin
-        prep_fill_q <= {fill_whole_q[ErrorW-FracW-1:0], fill_frac_q};
-      end
+  // held from the last stage of the preparation until the frame has recorded
+  always_comb begin
+    if (fill_high) begin
+      prep_fill = {1'b0, {(ErrorW - 1) {1'b1}}};
+    end else if (fill_low) begin
+      prep_fill = {1'b1, {(ErrorW - 1) {1'b0}}};
+    end else begin
+      prep_fill = {fill_whole_q[ErrorW-FracW-1:0], fill_frac_q};
     end
   end
 
@@ -458,26 +456,17 @@ module bmcr_sched
     end
   end
 
-  // look-ahead, one stream a cycle
-  logic [StreamW-1:0] fill_sel_q;
-  logic signed [FillW-1:0] fill_diff;
-  logic signed [FillW-1:0] look_ahead_floor;
+  // look-ahead of the reference after the advance of its prepared frame, from the commit index
+  // of the preparation, which can only be short of the true one
+  logic [IndexW-1:0] look_ahead_floor;
 
-  assign fill_diff = {pub_i[fill_sel_q].commit_index, FracW'(0)}
-      - pos[fill_sel_q][PosW-1:PosFracW-FracW];
-  assign look_ahead_floor = {
-    IndexW'(stream_ctl_i[fill_sel_q].packet_frames) + Ahead - IndexW'(1), FracW'(0)
-  };
+  assign look_ahead_floor = IndexW'(stream_ctl_i[prep_sel_q].packet_frames) + Ahead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_sel_q   <= '0;
       look_ahead_q <= '0;
-    end else begin
-      fill_sel_q <= fill_sel_q + 1'b1;
-
-      // at least so many whole samples lie ahead of the read position
-      look_ahead_q[fill_sel_q] <= fill_diff > look_ahead_floor;
+    end else if (prep_stage_q == PrepSlot) begin
+      look_ahead_q[prep_sel_q] <= $signed(fill_whole_q) > $signed(look_ahead_floor);
     end
   end
 

@@ -11,12 +11,12 @@ module bmcr_sched_play
     input  logic                                         enable_i,
     input  logic                                         is_ref_i,
     input  bmcr_stream_ctl_t                             ctl_i,
+    input  logic               [             RatioW-1:0] ratio_i,
     input  logic                                         restart_i,
     input  bmcr_ingress_pub_t                            pub_i,
     input  logic                                         resync_i,
     input  logic                                         realign_i,
     output logic                                         ref_change_o,
-    input  logic               [             RatioW-1:0] ratio_i,
     input  logic                                         edge_i,
     input  logic                                         live_i,
     input  logic                                         report_valid_i,
@@ -133,7 +133,13 @@ module bmcr_sched_play
   logic ramp_q;
   logic [SettleW-1:0] settle_q;
   logic align_sent_q;
-  logic carry_q;
+  localparam int unsigned StepW = RatioW - PosFracW + 1;
+
+  logic [StepW-1:0] step_q;
+  logic fraction_carry;
+  logic [PosFracW-1:0] fraction_sum;
+
+  assign {fraction_carry, fraction_sum} = {1'b0, pos_q[PosFracW-1:0]} + {1'b0, ratio_i[PosFracW-1:0]};
   logic prep_sent_q;
 
   // port control
@@ -153,23 +159,16 @@ module bmcr_sched_play
   logic signed [ErrorW-1:0] record_fill_q;
   logic record_fill_late_q;
   logic meas_pending_q;
-  logic signed [ErrorW-1:0] frame_fill_q;
-  logic signed [ErrorW-1:0] status_fill_q;
+  logic fill_seen_q;
 
   // frame descriptor
   logic desc_job_q;
   logic desc_read_q;
   logic [BufAddrW-1:0] desc_ring_base_q;
-  logic [SlotW-1:0] desc_depth_q;
   logic [SlotW-1:0] desc_slot_q;
   logic [TapW-1:0] desc_first_tap_q;
   logic [TapW-1:0] desc_end_tap_q;
   logic [ChanW-1:0] channel_q;
-  logic head_pass_q;
-  logic head_equal_q;
-  logic head_near_q;
-  logic head_stale_q;
-  logic [OvershootW-PosFracW-1:0] head_whole_q;
   logic fresh_q;
   logic [TsIndexW-1:0] start_index_q;
 
@@ -260,7 +259,8 @@ module bmcr_sched_play
   assign align_start_now = (frame_q == FrAlign) && align_done_i && align_start_i;
 
   // head check of a playing frame, against the head that the preparation compared
-  assign head_seen = (frame_q == FrRecord) && head_pass_q && (state_q == StPlaying) && head_valid_i;
+  assign head_seen = (frame_q == FrRecord) && prep_head_pass_i && (state_q == StPlaying)
+      && head_valid_i;
   assign record_taken = record_valid_q && (record_tag_q == group_tag_q);
 
   // the reference records its head only at the index itself, and a resampled stream at any
@@ -269,9 +269,9 @@ module bmcr_sched_play
     if (role_pending || ramp_q) begin
       head_unused = 1'b1;
     end else if (is_ref_q) begin
-      head_unused = !head_equal_q;
+      head_unused = !prep_head_equal_i;
     end else begin
-      head_unused = (fresh_q && head_stale_q) || !head_near_q;
+      head_unused = (fresh_q && prep_head_stale_i) || !prep_head_near_i;
     end
   end
 
@@ -279,12 +279,17 @@ module bmcr_sched_play
   assign record_write = head_seen && !head_unused && !record_taken;
   assign record_pop   = head_seen && (head_unused || is_ref_q || !record_taken);
 
-  // the record doubles as the measurement, so a new one waits until the last has gone
-  assign record_busy  = meas_pending_q || (report_valid_i && record_valid_q);
-  assign record_now   = align_start_now || (record_write && !record_busy);
+  // the record doubles as the measurement, so the preparation of a frame waits until the last
+  // one has gone, and the frame's results are still shown by the preparation when it records
+  logic fill_take;
+
+  assign record_busy = meas_pending_q || (report_valid_i && record_valid_q);
+  assign record_now = align_start_now || (record_write && !record_busy);
+  assign fill_take = (record_now && !align_start_now)
+      || ((frame_q == FrPrep) && prep_done_i && record_fill_late_q);
 
   // mute step
-  assign target_mute  = (state_q != StPlaying) || prep_in_gap_i || ramp_q;
+  assign target_mute = (state_q != StPlaying) || prep_in_gap_i || ramp_q;
 
   always_comb begin
     shift_next = shift_q;
@@ -365,16 +370,11 @@ module bmcr_sched_play
       ref_change_o <= 1'b0;
       settle_q <= '0;
       align_sent_q <= 1'b0;
-      carry_q <= 1'b0;
+      step_q <= '0;
       prep_sent_q <= 1'b0;
       channel_q <= '0;
       desc_job_q <= 1'b0;
       desc_read_q <= 1'b0;
-      head_pass_q <= 1'b0;
-      head_equal_q <= 1'b0;
-      head_near_q <= 1'b0;
-      head_stale_q <= 1'b0;
-      head_whole_q <= '0;
       fresh_q <= 1'b0;
       start_index_q <= '0;
       pop_o <= 1'b0;
@@ -557,11 +557,6 @@ module bmcr_sched_play
           if (prep_done_i) begin
             prep_sent_q <= 1'b0;
             shift_q <= shift_next;
-            head_pass_q <= prep_head_pass_i;
-            head_equal_q <= prep_head_equal_i;
-            head_near_q <= prep_head_near_i;
-            head_stale_q <= prep_head_stale_i;
-            head_whole_q <= prep_head_whole_i;
             desc_job_q <= (state_q == StPlaying) && !is_ref_q && (shift_next != ShiftMute)
                 && (prep_first_tap_i < prep_end_tap_i);
             desc_read_q <= (state_q == StPlaying) && is_ref_q && (shift_next != ShiftMute)
@@ -572,17 +567,15 @@ module bmcr_sched_play
 
         FrRecord: begin
           // queued heads behind the start index stay stale only until the first later one
-          if (!head_valid_i || !head_stale_q) begin
+          if (!head_valid_i || !prep_head_stale_i) begin
             fresh_q <= 1'b0;
           end
-          if (!(record_write && record_busy)) begin
-            if (record_pop) begin
-              pop_o <= 1'b1;
-              settle_q <= SettleW'(HeadWait);
-            end
-            frame_q   <= FrIssue;
-            channel_q <= '0;
+          if (record_pop) begin
+            pop_o <= 1'b1;
+            settle_q <= SettleW'(HeadWait);
           end
+          frame_q   <= FrIssue;
+          channel_q <= '0;
         end
 
         FrIssue: begin
@@ -603,25 +596,21 @@ module bmcr_sched_play
           end
         end
 
+        // the fraction and its carry first, then the whole samples
         FrAdvance: begin
           frame_q <= FrCarry;
-          carry_q <= 1'b0;
-          if ((state_q == StPlaying) && !is_ref_q) begin
-            {carry_q, pos_q[PosFracW-1:0]} <= {1'b0, pos_q[PosFracW-1:0]}
-                + {1'b0, ratio_i[PosFracW-1:0]};
+          step_q  <= '0;
+          if ((state_q == StPlaying) && is_ref_q) begin
+            step_q <= StepW'(1);
+          end else if (state_q == StPlaying) begin
+            pos_q[PosFracW-1:0] <= fraction_sum;
+            step_q <= StepW'(ratio_i[RatioW-1:PosFracW]) + StepW'(fraction_carry);
           end
         end
 
         FrCarry: begin
           frame_q <= FrIdle;
-          if (state_q == StPlaying) begin
-            if (is_ref_q) begin
-              pos_q[PosW-1:PosFracW] <= pos_q[PosW-1:PosFracW] + 1'b1;
-            end else begin
-              pos_q[PosW-1:PosFracW] <= pos_q[PosW-1:PosFracW]
-                  + IndexW'(ratio_i[RatioW-1:PosFracW]) + IndexW'(carry_q);
-            end
-          end
+          pos_q[PosW-1:PosFracW] <= pos_q[PosW-1:PosFracW] + IndexW'(step_q);
           if (!skipping_q) begin
             group_frame_q <= group_frame_q + 1'b1;
             if (last_frame || abort_q) begin
@@ -644,7 +633,7 @@ module bmcr_sched_play
   assign align_due_o = head_i.due_ns;
 
   // frame preparation runs on the shared datapath of the scheduler
-  assign prep_valid_o = (frame_q == FrPrep) && !prep_sent_q;
+  assign prep_valid_o = (frame_q == FrPrep) && !prep_sent_q && !meas_pending_q;
   assign head_ready_o = head_ready;
   assign pos_o = pos_q;
   assign start_index_o = start_index_q;
@@ -654,11 +643,9 @@ module bmcr_sched_play
   always_ff @(posedge clk_i) begin
     if ((frame_q == FrPrep) && prep_done_i) begin
       desc_ring_base_q <= is_ref_q ? prep_read_base_i : ctl_i.base;
-      desc_depth_q <= ctl_i.depth;
       desc_slot_q <= prep_slot_i;
       desc_first_tap_q <= prep_first_tap_i;
       desc_end_tap_q <= prep_end_tap_i;
-      frame_fill_q <= prep_fill_i;
     end else if ((frame_q == FrIssue) && grant_i) begin
       desc_ring_base_q <= desc_ring_base_q + ctl_i.depth;
     end
@@ -669,7 +656,7 @@ module bmcr_sched_play
   assign offer_job_o = desc_job_q;
   assign offer_read_o = desc_read_q;
   assign offer_o.ring_base = desc_ring_base_q;
-  assign offer_o.depth = desc_depth_q;
+  assign offer_o.depth = ctl_i.depth;
   assign offer_o.start_slot = desc_slot_q;
   assign offer_o.first_tap = desc_first_tap_q;
   assign offer_o.end_tap = desc_end_tap_q;
@@ -691,7 +678,7 @@ module bmcr_sched_play
       record_ref_q <= 1'b0;
       record_fill_q <= '0;
       record_fill_late_q <= 1'b0;
-      status_fill_q <= '0;
+      fill_seen_q <= 1'b0;
       meas_pending_q <= 1'b0;
     end else begin
       if (meas_ready_i) begin
@@ -712,23 +699,19 @@ module bmcr_sched_play
         record_frame_q <= group_frame_q;
         record_shift_q <= group_shift_q;
         record_due_q <= head_i.due_ns;
-        record_overshoot_q <= (align_start_now || is_ref_q) ? '0 : {head_whole_q, pos_q[PosFracW-1:0]};
+        record_overshoot_q <= (align_start_now || is_ref_q) ? '0 : {prep_head_whole_i, pos_q[PosFracW-1:0]};
         record_ref_q <= is_ref_q;
-        record_fill_q <= frame_fill_q;
         record_fill_late_q <= align_start_now;
-        if (!align_start_now) begin
-          status_fill_q <= frame_fill_q;
-        end
       end
 
       // an alignment records before its frame is prepared, so its fill follows
-      if ((frame_q == FrPrep) && prep_done_i && record_fill_late_q) begin
+      if (fill_take) begin
         record_fill_q <= prep_fill_i;
         record_fill_late_q <= 1'b0;
-        status_fill_q <= prep_fill_i;
+        fill_seen_q <= 1'b1;
       end
       if (state_q != StPlaying) begin
-        status_fill_q <= '0;
+        fill_seen_q <= 1'b0;
       end
     end
   end
@@ -739,7 +722,7 @@ module bmcr_sched_play
   assign meas_due_o = record_due_q;
   assign meas_overshoot_o = record_overshoot_q;
   assign meas_fill_o = record_fill_q;
-  assign status_fill_o = status_fill_q;
+  assign status_fill_o = fill_seen_q ? record_fill_q : '0;
   assign meas_ref_o = record_ref_q;
 
   // tail, horizon and events
@@ -834,7 +817,13 @@ module bmcr_sched_play
       record_overshoot_q
   ) && $stable(
       record_frame_q
+  ) && $stable(
+      record_fill_q
   ));
+
+  // the preparation waits for a pending measurement, so a record is never held up after it
+  a_record_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_write |-> !record_busy);
 
   a_job_taps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
