@@ -101,7 +101,7 @@ Before the plan, ``make synth`` gave 50,583 cells. About 2,100 of the 2,962 cell
      - 5,800
    * - scheduler
      - 9,873
-     - One playout datapath visits the four streams in turn, with each stream's state (read position, mute shift, group counters, record) in a register array that is read and written once per visit. A frame has 8,000 cycles, so the visits leave the production rate unchanged.
+     - One playout datapath visits the four streams in turn, with each stream's state (read position, mute shift, group counters, record) in a register array that is read and written once per visit. A frame has 8,000 cycles, so the visits leave the production rate unchanged. Not reached: ``make synth`` gives 10,126 cells with 2,163 registers, the fill and the wider overshoot of the measurement records and the latched partition included. The shared frame preparation now also forms the fill and the look-ahead, and duplicate registers are gone, but the four playout controllers remain. They hold 397 registers each (read position, record, descriptor, tail and horizon), and a register with its load multiplexer and output inverter costs about 2.3 cells, so those registers take about 3,600 cells before any logic. Sharing the datapath alone does not reach the budget.
      - 6,300
    * - codec ports, four
      - 7,720
@@ -390,6 +390,8 @@ Each stream is in one of the states of ``bmcr_stream_state_e``:
    * - muted
      - reserved for holdover
      - zero groups
+
+The playout takes a stream's partition (base and D) when the stream is enabled and when it takes a restart, both between groups, and keeps it until the next of these. The ingress takes a new partition at its own packet boundary, so a frame reads the ring only while its stream plays and ``pub_i[s].active`` is high. Otherwise the frame plays zero.
 
 The reference stream is ``global_ctl_i.ref_select``. Its read index i advances by one per frame. Sample i of channel c is read from the ring when ``first_valid <= i < commit_index``. It is zero without a flag below the first valid index, and zero with ``UNDERRUN`` at or above the commit index.
 

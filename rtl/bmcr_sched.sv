@@ -112,6 +112,8 @@ module bmcr_sched
   logic [NumStreams-1:0] look_ahead_q;
   logic [PosW-1:0] pos[NumStreams];
   logic [NumStreams-1:0] resampled;
+  logic [BufAddrW-1:0] ring_base[NumStreams];
+  logic [SlotW-1:0] ring_depth[NumStreams];
   bmcr_stream_state_e state[NumStreams];
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_play
@@ -158,6 +160,8 @@ module bmcr_sched
         .pos_o            (pos[s]),
         .ratio_i          (ratio_i[s]),
         .resampled_o      (resampled[s]),
+        .ring_base_o      (ring_base[s]),
+        .ring_depth_o     (ring_depth[s]),
         .offer_valid_o    (offer_valid[s]),
         .offer_job_o      (offer_job[s]),
         .offer_read_o     (offer_read[s]),
@@ -287,7 +291,7 @@ module bmcr_sched
   localparam int unsigned IndexHalfW = IndexW / 2;
 
   bmcr_ingress_pub_t prep_pub;
-  logic unused_active;
+  logic prep_playing_q;
   logic [IndexW-1:0] prep_index;
   logic [IndexW-1:0] prep_window;
   logic high;
@@ -306,7 +310,6 @@ module bmcr_sched
   logic gap_near;
 
   assign prep_pub = pub_i[prep_sel_q];
-  assign unused_active = prep_pub.active;
   assign prep_index = pos[prep_sel_q][PosW-1:PosFracW];
 
   // the window of a resampled stream starts at its tail, 31 samples behind floor(x)
@@ -346,6 +349,7 @@ module bmcr_sched
       };
       commit_slot_q <= prep_pub.commit_slot;
       prep_resampled_q <= resampled[prep_sel_q];
+      prep_playing_q <= (state[prep_sel_q] == StPlaying) && prep_pub.active;
       prep_head_pass_q <= head_ready[prep_sel_q] && !head_diff[TsIndexW-1];
       prep_head_equal_q <= head_diff == '0;
       prep_head_near_q <= head_diff[TsIndexW-1:OvershootW-PosFracW] == '0;
@@ -364,11 +368,13 @@ module bmcr_sched
   logic signed [RawW-1:0] raw_slot_q;
   logic in_ring_q;
 
-  assign prep_depth = stream_ctl_i[prep_sel_q].depth;
+  assign prep_depth = ring_depth[prep_sel_q];
 
+  // only a playing stream with data reads its ring, because the ingress and the playout take a
+  // new partition at different boundaries
   always_ff @(posedge clk_i) begin
     if (prep_stage_q == PrepClamp) begin
-      if ($signed(ahead_q) <= 0) begin
+      if (!prep_playing_q || ($signed(ahead_q) <= 0)) begin
         prep_end_tap_q <= '0;
       end else if ($signed(ahead_q) >= $signed(IndexW'(AllTaps))) begin
         prep_end_tap_q <= AllTaps;
@@ -383,8 +389,8 @@ module bmcr_sched
         prep_first_tap_q <= TapW'(behind_q);
       end
       raw_slot_q <= $signed({3'b0, commit_slot_q}) - $signed({1'b0, ahead_q[SlotW+1:0]});
-      in_ring_q <= ($signed(ahead_q) > 0) && (ahead_q <= {prep_depth, 1'b0});
-      prep_inside_q <= ($signed(ahead_q) > 0) && ($signed(behind_q) <= 0);
+      in_ring_q <= prep_playing_q && ($signed(ahead_q) > 0) && (ahead_q <= {prep_depth, 1'b0});
+      prep_inside_q <= prep_playing_q && ($signed(ahead_q) > 0) && ($signed(behind_q) <= 0);
       prep_underrun_q <= prep_resampled_q ? ($signed(
           ahead_q
       ) < $signed(
@@ -452,7 +458,7 @@ module bmcr_sched
       prep_slot_q <= slot;
     end
     if (prep_stage_q == PrepBase) begin
-      prep_read_base_q <= stream_ctl_i[prep_sel_q].base + prep_slot_q;
+      prep_read_base_q <= ring_base[prep_sel_q] + prep_slot_q;
     end
   end
 

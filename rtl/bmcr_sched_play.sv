@@ -45,6 +45,8 @@ module bmcr_sched_play
     input  logic                                         look_ahead_i,
     output logic               [               PosW-1:0] pos_o,
     output logic                                         resampled_o,
+    output logic               [           BufAddrW-1:0] ring_base_o,
+    output logic               [              SlotW-1:0] ring_depth_o,
     output logic                                         offer_valid_o,
     output logic                                         offer_job_o,
     output logic                                         offer_read_o,
@@ -141,6 +143,10 @@ module bmcr_sched_play
 
   assign {fraction_carry, fraction_sum} = {1'b0, pos_q[PosFracW-1:0]} + {1'b0, ratio_i[PosFracW-1:0]};
   logic prep_sent_q;
+
+  // partition of the playout, which takes a new configuration only between groups
+  logic [BufAddrW-1:0] ring_base_q;
+  logic [SlotW-1:0] ring_depth_q;
 
   // port control
   logic port_enable_q;
@@ -349,6 +355,8 @@ module bmcr_sched_play
     if (!rst_ni) begin
       state_q <= StDisabled;
       frame_q <= FrIdle;
+      ring_base_q <= '0;
+      ring_depth_q <= '0;
       pos_q <= '0;
       shift_q <= ShiftMute;
       group_active_q <= 1'b0;
@@ -422,6 +430,8 @@ module bmcr_sched_play
             IdleDisable: state_q <= StDisabled;
             IdleEnable: begin
               state_q <= StWaiting;
+              ring_base_q <= ctl_i.base;
+              ring_depth_q <= ctl_i.depth;
               shift_q <= ShiftMute;
               is_ref_q <= is_ref_i;
               realign_q <= 1'b0;
@@ -435,6 +445,8 @@ module bmcr_sched_play
             end
             IdleRestart: begin
               restart_pending_q <= 1'b0;
+              ring_base_q <= ctl_i.base;
+              ring_depth_q <= ctl_i.depth;
               if (state_q != StDisabled) begin
                 state_q <= StWaiting;
               end
@@ -638,16 +650,18 @@ module bmcr_sched_play
   assign pos_o = pos_q;
   assign start_index_o = start_index_q;
   assign resampled_o = !is_ref_q;
+  assign ring_base_o = ring_base_q;
+  assign ring_depth_o = ring_depth_q;
 
   // descriptor
   always_ff @(posedge clk_i) begin
     if ((frame_q == FrPrep) && prep_done_i) begin
-      desc_ring_base_q <= is_ref_q ? prep_read_base_i : ctl_i.base;
+      desc_ring_base_q <= is_ref_q ? prep_read_base_i : ring_base_q;
       desc_slot_q <= prep_slot_i;
       desc_first_tap_q <= prep_first_tap_i;
       desc_end_tap_q <= prep_end_tap_i;
     end else if ((frame_q == FrIssue) && grant_i) begin
-      desc_ring_base_q <= desc_ring_base_q + ctl_i.depth;
+      desc_ring_base_q <= desc_ring_base_q + ring_depth_q;
     end
   end
 
@@ -656,7 +670,7 @@ module bmcr_sched_play
   assign offer_job_o = desc_job_q;
   assign offer_read_o = desc_read_q;
   assign offer_o.ring_base = desc_ring_base_q;
-  assign offer_o.depth = ctl_i.depth;
+  assign offer_o.depth = ring_depth_q;
   assign offer_o.start_slot = desc_slot_q;
   assign offer_o.first_tap = desc_first_tap_q;
   assign offer_o.end_tap = desc_end_tap_q;
