@@ -429,13 +429,16 @@ Measurement records
 
 While the reference plays, a produced frame whose read index equals the queue head's index records the due time and the frame's position f in its group, and pops the head. Heads that the read index has passed are popped unused. When the port reports the start of that group, ``ref_meas_o`` carries the departure ``E + f * P / F`` and the due time, with ``overshoot`` zero. A group that was missed gives no record.
 
-For a resampled stream, every timestamp that reaches the head of the queue while the stream plays gives exactly one measurement. It is recorded in the first frame in which floor(x) reaches or passes the head's index, with the due time, f and the overshoot, and the head is popped. The overshoot is x minus the index, unsigned with 2 integer and 32 fraction bits. A stream holds one record per group, so a head that is passed while its group already has a record stays at the head and is recorded in the first frame of the next group, with the overshoot of that frame. At 48 kHz a group is one frame, so a second head passed in the same frame is recorded in the next frame. Its report gives ``rate_meas_o`` in the same way.
+For a resampled stream, the frame in which floor(x) first reaches or passes the head's index records the due time, f and the overshoot, and pops the head. The overshoot is x minus the index, unsigned with 2 integer and 32 fraction bits. A head seen in the frame that passes it has an overshoot below the ratio, and no record has one of two samples or more. Its report gives ``rate_meas_o`` in the same way.
 
-The overshoot is below two samples while the stream's timestamps lie at least one group apart, because the ratio is at most 1 + 1,000 ppm. These heads are popped unused:
+A stream holds one record per group, and the rate estimator takes one measurement per word-clock period. While the stream's timestamps lie more than one group apart, floor(x) passes at most one head per group, so every timestamp that reaches the head of the queue while the stream plays gives exactly one measurement. These heads are popped unused:
 
+* a head passed in a group that already has its record, which happens when the timestamps lie one group apart or closer and the ratio is above one,
 * heads whose index lies below floor(x) at the start of the stream (``commit_index - fill_target``, or i when the old reference goes on in place), since the read position passed them before the stream played,
-* a head that floor(x) has passed by four samples or more, whose overshoot does not fit the record,
+* a head that floor(x) has passed by two samples or more, which follows skipped frames or a queue that fell behind,
 * heads passed while the stream ramps down for a change of reference.
+
+The queue is popped at most once per frame, so timestamps one frame apart or closer are not all seen.
 
 Fill
 ~~~~

@@ -352,7 +352,7 @@ module bmcr_sched
       prep_playing_q <= (state[prep_sel_q] == StPlaying) && prep_pub.active;
       prep_head_pass_q <= head_ready[prep_sel_q] && !head_diff[TsIndexW-1];
       prep_head_equal_q <= head_diff == '0;
-      prep_head_near_q <= head_diff[TsIndexW-1:OvershootW-PosFracW] == '0;
+      prep_head_near_q <= head_diff[TsIndexW-1:1] == '0;
       prep_head_stale_q <= head_start_diff[TsIndexW-1];
       prep_head_whole_q <= head_diff[OvershootW-PosFracW-1:0];
     end

@@ -269,8 +269,8 @@ module bmcr_sched_play
       && head_valid_i;
   assign record_taken = record_valid_q && (record_tag_q == group_tag_q);
 
-  // the reference records its head only at the index itself, and a resampled stream at any
-  // overshoot the record holds, except for heads it had passed before it started
+  // the reference records its head only at the index itself, and a resampled stream at an
+  // overshoot below two samples, except for heads it had passed before it started
   always_comb begin
     if (role_pending || ramp_q) begin
       head_unused = 1'b1;
@@ -281,9 +281,9 @@ module bmcr_sched_play
     end
   end
 
-  // a resampled stream keeps a usable head for a later group when this one has its record
+  // a group holds one record, so a second head passed in it goes unused
   assign record_write = head_seen && !head_unused && !record_taken;
-  assign record_pop   = head_seen && (head_unused || is_ref_q || !record_taken);
+  assign record_pop   = head_seen;
 
   // the record doubles as the measurement, so the preparation of a frame waits until the last
   // one has gone, and the frame's results are still shown by the preparation when it records
