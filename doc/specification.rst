@@ -103,7 +103,7 @@ Per-stream state that moves into a register array is read at the start of a visi
      - 5,600
    * - scheduler
      - 9,873
-     - One playout datapath visits the four streams in turn, with each stream's state (read position, mute shift, group counters, record) in a register array that is read and written once per visit. A visit issues a bounded number of entries and ends at the first entry without FIFO room or a free resampler, so every port is revisited within a stated bound at every rate.
+     - One playout datapath visits the four streams in turn, with each stream's state (read position, mute shift, group counters, record) in a register array that is read and written once per visit. A frame has 8,000 cycles, so the visits leave the production rate unchanged. Not reached: ``make synth`` gives 10,126 cells with 2,163 registers, the fill and the wider overshoot of the measurement records and the latched partition included. The shared frame preparation now also forms the fill and the look-ahead, and duplicate registers are gone, but the four playout controllers remain. They hold 397 registers each (read position, record, descriptor, tail and horizon), and a register with its load multiplexer and output inverter costs about 2.3 cells, so those registers take about 3,600 cells before any logic. Sharing the datapath alone does not reach the budget.
      - 6,000
    * - codec ports, four
      - 7,720
@@ -395,6 +395,8 @@ Each stream is in one of the states of ``bmcr_stream_state_e``:
      - reserved for holdover
      - zero groups
 
+The playout takes a stream's partition (base and D) when the stream is enabled and when it takes a restart, both between groups, and keeps it until the next of these. The ingress takes a new partition at its own packet boundary, so a frame reads the ring only while its stream plays and ``pub_i[s].active`` is high. Otherwise the frame plays zero.
+
 The reference stream is ``global_ctl_i.ref_select``. Its read index i advances by one per frame. Sample i of channel c is read from the ring when ``first_valid <= i < commit_index``. It is zero without a flag below the first valid index, and zero with ``UNDERRUN`` at or above the commit index.
 
 A resampled stream has a read position x with 32 fraction bits. It starts when ``pub_i[s].active`` is high at a group boundary, at ``x = commit_index - fill_target`` with a zero fraction. It advances by ``ratio_i[s]`` once per frame after that frame's jobs are issued. The job of channel c has ``start_slot`` at the slot of floor(x) - 31, ``ring_base = base + c * D``, and taps k from ``first_tap`` to ``end_tap - 1`` valid, where tap k reads index floor(x) - 31 + k. A tap below the first valid index is zero without a flag, and a tap at or above the commit index is zero with ``UNDERRUN``.
@@ -431,13 +433,16 @@ Measurement records
 
 While the reference plays, a produced frame whose read index equals the queue head's index records the due time and the frame's position f in its group, and pops the head. Heads that the read index has passed are popped unused. When the port reports the start of that group, ``ref_meas_o`` carries the departure ``E + f * P / F`` and the due time, with ``overshoot`` zero. A group that was missed gives no record.
 
-For a resampled stream, every timestamp that reaches the head of the queue while the stream plays gives exactly one measurement. It is recorded in the first frame in which floor(x) reaches or passes the head's index, with the due time, f and the overshoot, and the head is popped. The overshoot is x minus the index, unsigned with 2 integer and 32 fraction bits. A stream holds one record per group, so a head that is passed while its group already has a record stays at the head and is recorded in the first frame of the next group, with the overshoot of that frame. At 48 kHz a group is one frame, so a second head passed in the same frame is recorded in the next frame. Its report gives ``rate_meas_o`` in the same way.
+For a resampled stream, the frame in which floor(x) first reaches or passes the head's index records the due time, f and the overshoot, and pops the head. The overshoot is x minus the index, unsigned with 2 integer and 32 fraction bits. A head seen in the frame that passes it has an overshoot below the ratio, and no record has one of two samples or more. Its report gives ``rate_meas_o`` in the same way.
 
-The overshoot is below two samples while the stream's timestamps lie at least one group apart, because the ratio is at most 1 + 1,000 ppm. These heads are popped unused:
+A stream holds one record per group, and the rate estimator takes one measurement per word-clock period. While the stream's timestamps lie more than one group apart, floor(x) passes at most one head per group, so every timestamp that reaches the head of the queue while the stream plays gives exactly one measurement. These heads are popped unused:
 
+* a head passed in a group that already has its record, which happens when the timestamps lie one group apart or closer and the ratio is above one,
 * heads whose index lies below floor(x) at the start of the stream (``commit_index - fill_target``, or i when the old reference goes on in place), since the read position passed them before the stream played,
-* a head that floor(x) has passed by four samples or more, whose overshoot does not fit the record,
+* a head that floor(x) has passed by two samples or more, which follows skipped frames or a queue that fell behind,
 * heads passed while the stream ramps down for a change of reference.
+
+The queue is popped at most once per frame, so timestamps one frame apart or closer are not all seen.
 
 Fill
 ~~~~
