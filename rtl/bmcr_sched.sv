@@ -52,7 +52,6 @@ module bmcr_sched
   localparam int unsigned CountW = FifoCountW + 1;
   localparam int unsigned JobDepth = 2;
   localparam int unsigned RawW = SlotW + 3;
-  localparam int unsigned FillW = IndexW + FracW;
   localparam logic [ShiftW-1:0] ShiftMute = ShiftW'(MuteShift);
   localparam logic [IndexW-1:0] Window = IndexW'(HistoryTaps);
   localparam logic [IndexW-1:0] Ahead = IndexW'(HistoryTaps + 1);
@@ -109,10 +108,12 @@ module bmcr_sched
   logic prep_head_stale_q;
   logic [OvershootW-PosFracW-1:0] prep_head_whole_q;
   logic [TsIndexW-1:0] start_index[NumStreams];
-  logic signed [ErrorW-1:0] prep_fill_q;
+  logic signed [ErrorW-1:0] prep_fill;
   logic [NumStreams-1:0] look_ahead_q;
   logic [PosW-1:0] pos[NumStreams];
   logic [NumStreams-1:0] resampled;
+  logic [BufAddrW-1:0] ring_base[NumStreams];
+  logic [SlotW-1:0] ring_depth[NumStreams];
   bmcr_stream_state_e state[NumStreams];
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_play
@@ -130,7 +131,6 @@ module bmcr_sched
         .resync_i         (resync_i[s]),
         .realign_i        (realign_i),
         .ref_change_o     (ref_take[s]),
-        .ratio_i          (ratio_i[s]),
         .edge_i           (edge_i),
         .live_i           (port_live_i[s]),
         .report_valid_i   (report_valid_i[s]),
@@ -155,10 +155,13 @@ module bmcr_sched
         .prep_head_stale_i(prep_head_stale_q),
         .prep_head_whole_i(prep_head_whole_q),
         .start_index_o    (start_index[s]),
-        .prep_fill_i      (prep_fill_q),
+        .prep_fill_i      (prep_fill),
         .look_ahead_i     (look_ahead_q[s]),
         .pos_o            (pos[s]),
+        .ratio_i          (ratio_i[s]),
         .resampled_o      (resampled[s]),
+        .ring_base_o      (ring_base[s]),
+        .ring_depth_o     (ring_depth[s]),
         .offer_valid_o    (offer_valid[s]),
         .offer_job_o      (offer_job[s]),
         .offer_read_o     (offer_read[s]),
@@ -288,7 +291,7 @@ module bmcr_sched
   localparam int unsigned IndexHalfW = IndexW / 2;
 
   bmcr_ingress_pub_t prep_pub;
-  logic unused_active;
+  logic prep_playing_q;
   logic [IndexW-1:0] prep_index;
   logic [IndexW-1:0] prep_window;
   logic high;
@@ -307,7 +310,6 @@ module bmcr_sched
   logic gap_near;
 
   assign prep_pub = pub_i[prep_sel_q];
-  assign unused_active = prep_pub.active;
   assign prep_index = pos[prep_sel_q][PosW-1:PosFracW];
 
   // the window of a resampled stream starts at its tail, 31 samples behind floor(x)
@@ -347,9 +349,10 @@ module bmcr_sched
       };
       commit_slot_q <= prep_pub.commit_slot;
       prep_resampled_q <= resampled[prep_sel_q];
+      prep_playing_q <= (state[prep_sel_q] == StPlaying) && prep_pub.active;
       prep_head_pass_q <= head_ready[prep_sel_q] && !head_diff[TsIndexW-1];
       prep_head_equal_q <= head_diff == '0;
-      prep_head_near_q <= head_diff[TsIndexW-1:OvershootW-PosFracW] == '0;
+      prep_head_near_q <= head_diff[TsIndexW-1:1] == '0;
       prep_head_stale_q <= head_start_diff[TsIndexW-1];
       prep_head_whole_q <= head_diff[OvershootW-PosFracW-1:0];
     end
@@ -365,11 +368,13 @@ module bmcr_sched
   logic signed [RawW-1:0] raw_slot_q;
   logic in_ring_q;
 
-  assign prep_depth = stream_ctl_i[prep_sel_q].depth;
+  assign prep_depth = ring_depth[prep_sel_q];
 
+  // only a playing stream with data reads its ring, because the ingress and the playout take a
+  // new partition at different boundaries
   always_ff @(posedge clk_i) begin
     if (prep_stage_q == PrepClamp) begin
-      if ($signed(ahead_q) <= 0) begin
+      if (!prep_playing_q || ($signed(ahead_q) <= 0)) begin
         prep_end_tap_q <= '0;
       end else if ($signed(ahead_q) >= $signed(IndexW'(AllTaps))) begin
         prep_end_tap_q <= AllTaps;
@@ -384,8 +389,8 @@ module bmcr_sched
         prep_first_tap_q <= TapW'(behind_q);
       end
       raw_slot_q <= $signed({3'b0, commit_slot_q}) - $signed({1'b0, ahead_q[SlotW+1:0]});
-      in_ring_q <= ($signed(ahead_q) > 0) && (ahead_q <= {prep_depth, 1'b0});
-      prep_inside_q <= ($signed(ahead_q) > 0) && ($signed(behind_q) <= 0);
+      in_ring_q <= prep_playing_q && ($signed(ahead_q) > 0) && (ahead_q <= {prep_depth, 1'b0});
+      prep_inside_q <= prep_playing_q && ($signed(ahead_q) > 0) && ($signed(behind_q) <= 0);
       prep_underrun_q <= prep_resampled_q ? ($signed(
           ahead_q
       ) < $signed(
@@ -417,15 +422,14 @@ module bmcr_sched
   assign fill_high = !fill_whole_q[IndexW-1] && (fill_whole_q > FillMax);
   assign fill_low  = fill_whole_q[IndexW-1] && (fill_whole_q < ~FillMax);
 
-  always_ff @(posedge clk_i) begin
-    if (prep_stage_q == PrepSlot) begin
-      if (fill_high) begin
-        prep_fill_q <= {1'b0, {(ErrorW - 1) {1'b1}}};
-      end else if (fill_low) begin
-        prep_fill_q <= {1'b1, {(ErrorW - 1) {1'b0}}};
-      end else begin
-        prep_fill_q <= {fill_whole_q[ErrorW-FracW-1:0], fill_frac_q};
-      end
+  // held from the last stage of the preparation until the frame has recorded
+  always_comb begin
+    if (fill_high) begin
+      prep_fill = {1'b0, {(ErrorW - 1) {1'b1}}};
+    end else if (fill_low) begin
+      prep_fill = {1'b1, {(ErrorW - 1) {1'b0}}};
+    end else begin
+      prep_fill = {fill_whole_q[ErrorW-FracW-1:0], fill_frac_q};
     end
   end
 
@@ -454,30 +458,21 @@ module bmcr_sched
       prep_slot_q <= slot;
     end
     if (prep_stage_q == PrepBase) begin
-      prep_read_base_q <= stream_ctl_i[prep_sel_q].base + prep_slot_q;
+      prep_read_base_q <= ring_base[prep_sel_q] + prep_slot_q;
     end
   end
 
-  // look-ahead, one stream a cycle
-  logic [StreamW-1:0] fill_sel_q;
-  logic signed [FillW-1:0] fill_diff;
-  logic signed [FillW-1:0] look_ahead_floor;
+  // look-ahead of the reference after the advance of its prepared frame, from the commit index
+  // of the preparation, which can only be short of the true one
+  logic [IndexW-1:0] look_ahead_floor;
 
-  assign fill_diff = {pub_i[fill_sel_q].commit_index, FracW'(0)}
-      - pos[fill_sel_q][PosW-1:PosFracW-FracW];
-  assign look_ahead_floor = {
-    IndexW'(stream_ctl_i[fill_sel_q].packet_frames) + Ahead - IndexW'(1), FracW'(0)
-  };
+  assign look_ahead_floor = IndexW'(stream_ctl_i[prep_sel_q].packet_frames) + Ahead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_sel_q   <= '0;
       look_ahead_q <= '0;
-    end else begin
-      fill_sel_q <= fill_sel_q + 1'b1;
-
-      // at least so many whole samples lie ahead of the read position
-      look_ahead_q[fill_sel_q] <= fill_diff > look_ahead_floor;
+    end else if (prep_stage_q == PrepSlot) begin
+      look_ahead_q[prep_sel_q] <= $signed(fill_whole_q) > $signed(look_ahead_floor);
     end
   end
 
