@@ -231,7 +231,7 @@ The reference starts within half a frame period of its due time, so the initial 
 
 The worst case was found with a fixed-point model of the servo and a phase plant, over 41 starting errors across the half frame, both signs of the 100 ppm offset and seven measurement phases within the tick period, with +/-1.3 ns of measurement noise. The median was 9.1 ms. At 96 kHz and 192 kHz the half frame is shorter and the worst lock times are 9.5 ms and 6.6 ms. This leaves 4.6 ms of the 20 ms target for the reference to start playing after the enable. No error exceeded 6.8 ns after lock.
 
-Lock is qualified over ticks, so the good run takes 2 ms at any packet interval, where a count of 16 measurements took 16 ms with 1 ms packets. The gains still have to follow the packet interval, because the loop updates once per measurement. The same model, with the acquisition and tracking shifts raised by log2 of the packet interval in ticks and the lock over ticks, gives these worst lock times at 48 kHz:
+Lock is qualified over ticks, so the good run takes 2 ms at any packet interval, where a count of 16 measurements took 16 ms with 1 ms packets. The gains still have to follow the packet interval, because the loop updates once per measurement. A fixed-point model of the servo and a phase plant, over the same 41 starting errors and both signs of the offset, with the measurement at every tick of the packet interval but without measurement noise, gives these worst lock times at 48 kHz when the acquisition and tracking shifts are raised by log2 of the packet interval in ticks:
 
 .. list-table::
    :header-rows: 1
@@ -257,4 +257,4 @@ Lock is qualified over ticks, so the good run takes 2 ms at any packet interval,
      - 38.0 ms
      - 28.8 ms
 
-With the reset gains (2 and 5) the worst lock time is 17.0 ms at 250 us packets, but the loop does not settle at 500 us and 1 ms packets, because g*Kp reaches 1.9 and 3.8. The 20 ms target is therefore met for packet intervals up to 250 us only. Meeting it at 1 ms would need a loop that updates at every tick between measurements, which this design does not have.
+With the reset gains (2 and 5) the worst lock time is 17.0 ms at 250 us packets, but the loop does not settle at 500 us and 1 ms packets, because g*Kp reaches 1.9 and 3.8. The 20 ms target is therefore met for packet intervals up to 250 us only. In the same model, a loop that also updates at the ticks between measurements from an error predicted with its own output locked within 28.8 ms at 1 ms, so the target at 1 ms needs more than a change of the lock rule.
