@@ -111,7 +111,7 @@ Per-stream state that moves into a register array is read at the start of a visi
      - 6,000
    * - rate estimator
      - 6,218
-     - Per-stream loop state in one register array, read and written once per measurement, and every width cut to what the loop arithmetic needs. Three measurement slots instead of four, U and O kept modulo 2^48, the frame period taken when a measurement starts, and a carry-select adder for timing. ``make synth`` gave 5,656 cells with 1,269 registers, over the budget, because the loop state of the four streams alone holds 828 flops, about 2,500 cells with their enables and output inverters.
+     - Per-stream loop state in one register array, read and written once per measurement, and every width cut to what the loop arithmetic needs. Three measurement slots instead of four, U and O kept modulo 2^48, the frame period taken when a measurement starts, and a carry-select adder for timing. ``make synth`` gave 5,478 cells with 1,269 registers, over the budget, because the loop state of the four streams alone holds 828 flops, about 2,500 cells with their enables and output inverters.
      - 4,400
    * - resampler
      - 3,424
@@ -123,7 +123,7 @@ Per-stream state that moves into a register array is read at the start of a visi
      - 2,300
    * - time base
      - 2,104
-     - Widths of the stored edge and tick times cut to what their comparisons need: the tick grid modulo 2^36 units, the upper halves of local time compared as they arrive, and no copy of the latency or of the step window. ``make synth`` gave 1,762 cells with 575 registers.
+     - Widths of the stored edge and tick times cut to what their comparisons need: the tick grid modulo 2^36 units, the upper halves of local time compared as they arrive, and no copy of the latency or of the step window. ``make synth`` gave 1,704 cells with 575 registers.
      - 1,900
    * - framer and reset synchronizers
      - 44
