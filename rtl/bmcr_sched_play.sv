@@ -6,66 +6,75 @@ module bmcr_sched_play
     parameter int unsigned HeadWait = 4,
     localparam int unsigned FrameW = 2
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              enable_i,
-    input  logic                              is_ref_i,
-    input  bmcr_stream_ctl_t                  ctl_i,
-    input  logic                              restart_i,
-    input  bmcr_ingress_pub_t                 pub_i,
-    input  logic                              resync_i,
-    input  logic                              realign_i,
-    output logic                              ref_change_o,
-    input  logic               [  RatioW-1:0] ratio_i,
-    input  logic                              edge_i,
-    input  logic                              live_i,
-    input  logic                              report_valid_i,
-    input  bmcr_group_report_t                report_i,
-    input  logic                              head_valid_i,
-    input  bmcr_ts_entry_t                    head_i,
-    output logic                              pop_o,
-    output logic                              head_ready_o,
-    output logic                              prep_valid_o,
-    input  logic                              prep_grant_i,
-    input  logic                              prep_done_i,
-    input  logic               [    TapW-1:0] prep_first_tap_i,
-    input  logic               [    TapW-1:0] prep_end_tap_i,
-    input  logic               [   SlotW-1:0] prep_slot_i,
-    input  logic               [BufAddrW-1:0] prep_read_base_i,
-    input  logic                              prep_inside_i,
-    input  logic                              prep_underrun_i,
-    input  logic                              prep_in_gap_i,
-    input  logic                              prep_head_pass_i,
-    input  logic                              prep_head_equal_i,
-    input  logic                              look_ahead_i,
-    output logic               [    PosW-1:0] pos_o,
-    output logic                              resampled_o,
-    output logic                              offer_valid_o,
-    output logic                              offer_job_o,
-    output logic                              offer_read_o,
-    output bmcr_job_t                         offer_o,
-    input  logic                              grant_i,
-    input  logic                              drained_i,
-    output logic                              align_valid_o,
-    output logic               [  FrameW-1:0] align_frame_o,
-    output logic               [  FrameW-1:0] align_shift_o,
-    output logic               [    DueW-1:0] align_due_o,
-    input  logic                              align_ready_i,
-    input  logic                              align_done_i,
-    input  logic                              align_stale_i,
-    input  logic                              align_start_i,
-    input  logic               [  IndexW-1:0] align_index_i,
-    output logic                              meas_valid_o,
-    output logic               [  FrameW-1:0] meas_frame_o,
-    output logic               [  FrameW-1:0] meas_shift_o,
-    output logic               [    DueW-1:0] meas_due_o,
-    output logic               [PosFracW-1:0] meas_overshoot_o,
-    output logic                              meas_ref_o,
-    input  logic                              meas_ready_i,
-    output bmcr_port_ctl_t                    port_ctl_o,
-    output bmcr_play_pub_t                    play_o,
-    output bmcr_stream_state_e                state_o,
-    output bmcr_sched_evt_t                   evt_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         enable_i,
+    input  logic                                         is_ref_i,
+    input  bmcr_stream_ctl_t                             ctl_i,
+    input  logic               [             RatioW-1:0] ratio_i,
+    input  logic                                         restart_i,
+    input  bmcr_ingress_pub_t                            pub_i,
+    input  logic                                         resync_i,
+    input  logic                                         realign_i,
+    output logic                                         ref_change_o,
+    input  logic                                         edge_i,
+    input  logic                                         live_i,
+    input  logic                                         report_valid_i,
+    input  bmcr_group_report_t                           report_i,
+    input  logic                                         head_valid_i,
+    input  bmcr_ts_entry_t                               head_i,
+    output logic                                         pop_o,
+    output logic                                         head_ready_o,
+    output logic                                         prep_valid_o,
+    input  logic                                         prep_grant_i,
+    input  logic                                         prep_done_i,
+    input  logic               [               TapW-1:0] prep_first_tap_i,
+    input  logic               [               TapW-1:0] prep_end_tap_i,
+    input  logic               [              SlotW-1:0] prep_slot_i,
+    input  logic               [           BufAddrW-1:0] prep_read_base_i,
+    input  logic                                         prep_inside_i,
+    input  logic                                         prep_underrun_i,
+    input  logic                                         prep_in_gap_i,
+    input  logic                                         prep_head_pass_i,
+    input  logic                                         prep_head_equal_i,
+    input  logic                                         prep_head_near_i,
+    input  logic                                         prep_head_stale_i,
+    input  logic               [OvershootW-PosFracW-1:0] prep_head_whole_i,
+    output logic               [           TsIndexW-1:0] start_index_o,
+    input  logic signed        [             ErrorW-1:0] prep_fill_i,
+    input  logic                                         look_ahead_i,
+    output logic               [               PosW-1:0] pos_o,
+    output logic                                         resampled_o,
+    output logic               [           BufAddrW-1:0] ring_base_o,
+    output logic               [              SlotW-1:0] ring_depth_o,
+    output logic                                         offer_valid_o,
+    output logic                                         offer_job_o,
+    output logic                                         offer_read_o,
+    output bmcr_job_t                                    offer_o,
+    input  logic                                         grant_i,
+    input  logic                                         drained_i,
+    output logic                                         align_valid_o,
+    output logic               [             FrameW-1:0] align_frame_o,
+    output logic               [             FrameW-1:0] align_shift_o,
+    output logic               [               DueW-1:0] align_due_o,
+    input  logic                                         align_ready_i,
+    input  logic                                         align_done_i,
+    input  logic                                         align_stale_i,
+    input  logic                                         align_start_i,
+    input  logic               [             IndexW-1:0] align_index_i,
+    output logic                                         meas_valid_o,
+    output logic               [             FrameW-1:0] meas_frame_o,
+    output logic               [             FrameW-1:0] meas_shift_o,
+    output logic               [               DueW-1:0] meas_due_o,
+    output logic               [         OvershootW-1:0] meas_overshoot_o,
+    output logic signed        [             ErrorW-1:0] meas_fill_o,
+    output logic                                         meas_ref_o,
+    input  logic                                         meas_ready_i,
+    output bmcr_port_ctl_t                               port_ctl_o,
+    output bmcr_play_pub_t                               play_o,
+    output bmcr_stream_state_e                           state_o,
+    output logic signed        [             ErrorW-1:0] status_fill_o,
+    output bmcr_sched_evt_t                              evt_o
 );
 
   localparam int unsigned SkipW = 4;
@@ -126,8 +135,18 @@ module bmcr_sched_play
   logic ramp_q;
   logic [SettleW-1:0] settle_q;
   logic align_sent_q;
-  logic carry_q;
+  localparam int unsigned StepW = RatioW - PosFracW + 1;
+
+  logic [StepW-1:0] step_q;
+  logic fraction_carry;
+  logic [PosFracW-1:0] fraction_sum;
+
+  assign {fraction_carry, fraction_sum} = {1'b0, pos_q[PosFracW-1:0]} + {1'b0, ratio_i[PosFracW-1:0]};
   logic prep_sent_q;
+
+  // partition of the playout, which takes a new configuration only between groups
+  logic [BufAddrW-1:0] ring_base_q;
+  logic [SlotW-1:0] ring_depth_q;
 
   // port control
   logic port_enable_q;
@@ -141,21 +160,23 @@ module bmcr_sched_play
   logic [FrameW-1:0] record_frame_q;
   logic [FrameW-1:0] record_shift_q;
   logic [DueW-1:0] record_due_q;
-  logic [PosFracW-1:0] record_overshoot_q;
+  logic [OvershootW-1:0] record_overshoot_q;
   logic record_ref_q;
+  logic signed [ErrorW-1:0] record_fill_q;
+  logic record_fill_late_q;
   logic meas_pending_q;
+  logic fill_seen_q;
 
   // frame descriptor
   logic desc_job_q;
   logic desc_read_q;
   logic [BufAddrW-1:0] desc_ring_base_q;
-  logic [SlotW-1:0] desc_depth_q;
   logic [SlotW-1:0] desc_slot_q;
   logic [TapW-1:0] desc_first_tap_q;
   logic [TapW-1:0] desc_end_tap_q;
   logic [ChanW-1:0] channel_q;
-  logic head_pass_q;
-  logic head_equal_q;
+  logic fresh_q;
+  logic [TsIndexW-1:0] start_index_q;
 
   // derived
   logic [FrameW:0] group_frames;
@@ -173,6 +194,9 @@ module bmcr_sched_play
   logic skip_take;
   logic record_write;
   logic record_pop;
+  logic head_seen;
+  logic head_unused;
+  logic record_taken;
   logic record_busy;
   logic record_now;
   logic align_start_now;
@@ -241,14 +265,34 @@ module bmcr_sched_play
   assign align_start_now = (frame_q == FrAlign) && align_done_i && align_start_i;
 
   // head check of a playing frame, against the head that the preparation compared
-  assign record_pop = (frame_q == FrRecord) && head_pass_q && (state_q == StPlaying)
+  assign head_seen = (frame_q == FrRecord) && prep_head_pass_i && (state_q == StPlaying)
       && head_valid_i;
-  assign record_write = record_pop && head_equal_q && !role_pending && !ramp_q
-      && !(record_valid_q && (record_tag_q == group_tag_q));
+  assign record_taken = record_valid_q && (record_tag_q == group_tag_q);
 
-  // the record doubles as the measurement, so a new one waits until the last has gone
+  // the reference records its head only at the index itself, and a resampled stream at an
+  // overshoot below two samples, except for heads it had passed before it started
+  always_comb begin
+    if (role_pending || ramp_q) begin
+      head_unused = 1'b1;
+    end else if (is_ref_q) begin
+      head_unused = !prep_head_equal_i;
+    end else begin
+      head_unused = (fresh_q && prep_head_stale_i) || !prep_head_near_i;
+    end
+  end
+
+  // a group holds one record, so a second head passed in it goes unused
+  assign record_write = head_seen && !head_unused && !record_taken;
+  assign record_pop   = head_seen;
+
+  // the record doubles as the measurement, so the preparation of a frame waits until the last
+  // one has gone, and the frame's results are still shown by the preparation when it records
+  logic fill_take;
+
   assign record_busy = meas_pending_q || (report_valid_i && record_valid_q);
   assign record_now = align_start_now || (record_write && !record_busy);
+  assign fill_take = (record_now && !align_start_now)
+      || ((frame_q == FrPrep) && prep_done_i && record_fill_late_q);
 
   // mute step
   assign target_mute = (state_q != StPlaying) || prep_in_gap_i || ramp_q;
@@ -311,6 +355,8 @@ module bmcr_sched_play
     if (!rst_ni) begin
       state_q <= StDisabled;
       frame_q <= FrIdle;
+      ring_base_q <= '0;
+      ring_depth_q <= '0;
       pos_q <= '0;
       shift_q <= ShiftMute;
       group_active_q <= 1'b0;
@@ -332,13 +378,13 @@ module bmcr_sched_play
       ref_change_o <= 1'b0;
       settle_q <= '0;
       align_sent_q <= 1'b0;
-      carry_q <= 1'b0;
+      step_q <= '0;
       prep_sent_q <= 1'b0;
       channel_q <= '0;
       desc_job_q <= 1'b0;
       desc_read_q <= 1'b0;
-      head_pass_q <= 1'b0;
-      head_equal_q <= 1'b0;
+      fresh_q <= 1'b0;
+      start_index_q <= '0;
       pop_o <= 1'b0;
     end else begin
       pop_o <= 1'b0;
@@ -384,6 +430,8 @@ module bmcr_sched_play
             IdleDisable: state_q <= StDisabled;
             IdleEnable: begin
               state_q <= StWaiting;
+              ring_base_q <= ctl_i.base;
+              ring_depth_q <= ctl_i.depth;
               shift_q <= ShiftMute;
               is_ref_q <= is_ref_i;
               realign_q <= 1'b0;
@@ -397,6 +445,8 @@ module bmcr_sched_play
             end
             IdleRestart: begin
               restart_pending_q <= 1'b0;
+              ring_base_q <= ctl_i.base;
+              ring_depth_q <= ctl_i.depth;
               if (state_q != StDisabled) begin
                 state_q <= StWaiting;
               end
@@ -418,8 +468,10 @@ module bmcr_sched_play
               end else if (ref_change) begin
                 // the old reference goes on in place only with enough samples ahead
                 if ((state_q == StPlaying) && !ramp_q && look_ahead_i) begin
-                  is_ref_q  <= 1'b0;
+                  is_ref_q <= 1'b0;
                   realign_q <= 1'b0;
+                  fresh_q <= 1'b1;
+                  start_index_q <= pos_q[PosFracW+TsIndexW-1:PosFracW];
                 end else if (ramp_busy) begin
                   ramp_q <= 1'b1;
                 end else begin
@@ -465,8 +517,10 @@ module bmcr_sched_play
                   state_q <= StAligning;
                 end else begin
                   state_q <= StPlaying;
-                  pos_q   <= {pub_i.commit_index - IndexW'(ctl_i.fill_target), PosFracW'(0)};
+                  pos_q <= {pub_i.commit_index - IndexW'(ctl_i.fill_target), PosFracW'(0)};
                   shift_q <= ShiftMute;
+                  fresh_q <= 1'b1;
+                  start_index_q <= TsIndexW'(pub_i.commit_index - IndexW'(ctl_i.fill_target));
                 end
               end
             end
@@ -515,8 +569,6 @@ module bmcr_sched_play
           if (prep_done_i) begin
             prep_sent_q <= 1'b0;
             shift_q <= shift_next;
-            head_pass_q <= prep_head_pass_i;
-            head_equal_q <= prep_head_equal_i;
             desc_job_q <= (state_q == StPlaying) && !is_ref_q && (shift_next != ShiftMute)
                 && (prep_first_tap_i < prep_end_tap_i);
             desc_read_q <= (state_q == StPlaying) && is_ref_q && (shift_next != ShiftMute)
@@ -526,14 +578,16 @@ module bmcr_sched_play
         end
 
         FrRecord: begin
-          if (!(record_write && record_busy)) begin
-            if (record_pop) begin
-              pop_o <= 1'b1;
-              settle_q <= SettleW'(HeadWait);
-            end
-            frame_q   <= FrIssue;
-            channel_q <= '0;
+          // queued heads behind the start index stay stale only until the first later one
+          if (!head_valid_i || !prep_head_stale_i) begin
+            fresh_q <= 1'b0;
           end
+          if (record_pop) begin
+            pop_o <= 1'b1;
+            settle_q <= SettleW'(HeadWait);
+          end
+          frame_q   <= FrIssue;
+          channel_q <= '0;
         end
 
         FrIssue: begin
@@ -554,25 +608,21 @@ module bmcr_sched_play
           end
         end
 
+        // the fraction and its carry first, then the whole samples
         FrAdvance: begin
           frame_q <= FrCarry;
-          carry_q <= 1'b0;
-          if ((state_q == StPlaying) && !is_ref_q) begin
-            {carry_q, pos_q[PosFracW-1:0]} <= {1'b0, pos_q[PosFracW-1:0]}
-                + {1'b0, ratio_i[PosFracW-1:0]};
+          step_q  <= '0;
+          if ((state_q == StPlaying) && is_ref_q) begin
+            step_q <= StepW'(1);
+          end else if (state_q == StPlaying) begin
+            pos_q[PosFracW-1:0] <= fraction_sum;
+            step_q <= StepW'(ratio_i[RatioW-1:PosFracW]) + StepW'(fraction_carry);
           end
         end
 
         FrCarry: begin
           frame_q <= FrIdle;
-          if (state_q == StPlaying) begin
-            if (is_ref_q) begin
-              pos_q[PosW-1:PosFracW] <= pos_q[PosW-1:PosFracW] + 1'b1;
-            end else begin
-              pos_q[PosW-1:PosFracW] <= pos_q[PosW-1:PosFracW]
-                  + IndexW'(ratio_i[RatioW-1:PosFracW]) + IndexW'(carry_q);
-            end
-          end
+          pos_q[PosW-1:PosFracW] <= pos_q[PosW-1:PosFracW] + IndexW'(step_q);
           if (!skipping_q) begin
             group_frame_q <= group_frame_q + 1'b1;
             if (last_frame || abort_q) begin
@@ -595,21 +645,23 @@ module bmcr_sched_play
   assign align_due_o = head_i.due_ns;
 
   // frame preparation runs on the shared datapath of the scheduler
-  assign prep_valid_o = (frame_q == FrPrep) && !prep_sent_q;
+  assign prep_valid_o = (frame_q == FrPrep) && !prep_sent_q && !meas_pending_q;
   assign head_ready_o = head_ready;
   assign pos_o = pos_q;
+  assign start_index_o = start_index_q;
   assign resampled_o = !is_ref_q;
+  assign ring_base_o = ring_base_q;
+  assign ring_depth_o = ring_depth_q;
 
   // descriptor
   always_ff @(posedge clk_i) begin
     if ((frame_q == FrPrep) && prep_done_i) begin
-      desc_ring_base_q <= is_ref_q ? prep_read_base_i : ctl_i.base;
-      desc_depth_q <= ctl_i.depth;
+      desc_ring_base_q <= is_ref_q ? prep_read_base_i : ring_base_q;
       desc_slot_q <= prep_slot_i;
       desc_first_tap_q <= prep_first_tap_i;
       desc_end_tap_q <= prep_end_tap_i;
     end else if ((frame_q == FrIssue) && grant_i) begin
-      desc_ring_base_q <= desc_ring_base_q + ctl_i.depth;
+      desc_ring_base_q <= desc_ring_base_q + ring_depth_q;
     end
   end
 
@@ -618,7 +670,7 @@ module bmcr_sched_play
   assign offer_job_o = desc_job_q;
   assign offer_read_o = desc_read_q;
   assign offer_o.ring_base = desc_ring_base_q;
-  assign offer_o.depth = desc_depth_q;
+  assign offer_o.depth = ring_depth_q;
   assign offer_o.start_slot = desc_slot_q;
   assign offer_o.first_tap = desc_first_tap_q;
   assign offer_o.end_tap = desc_end_tap_q;
@@ -638,6 +690,9 @@ module bmcr_sched_play
       record_due_q <= '0;
       record_overshoot_q <= '0;
       record_ref_q <= 1'b0;
+      record_fill_q <= '0;
+      record_fill_late_q <= 1'b0;
+      fill_seen_q <= 1'b0;
       meas_pending_q <= 1'b0;
     end else begin
       if (meas_ready_i) begin
@@ -658,17 +713,30 @@ module bmcr_sched_play
         record_frame_q <= group_frame_q;
         record_shift_q <= group_shift_q;
         record_due_q <= head_i.due_ns;
-        record_overshoot_q <= (align_start_now || is_ref_q) ? '0 : pos_q[PosFracW-1:0];
+        record_overshoot_q <= (align_start_now || is_ref_q) ? '0 : {prep_head_whole_i, pos_q[PosFracW-1:0]};
         record_ref_q <= is_ref_q;
+        record_fill_late_q <= align_start_now;
+      end
+
+      // an alignment records before its frame is prepared, so its fill follows
+      if (fill_take) begin
+        record_fill_q <= prep_fill_i;
+        record_fill_late_q <= 1'b0;
+        fill_seen_q <= 1'b1;
+      end
+      if (state_q != StPlaying) begin
+        fill_seen_q <= 1'b0;
       end
     end
   end
 
-  assign meas_valid_o = meas_pending_q;
+  assign meas_valid_o = meas_pending_q && !record_fill_late_q;
   assign meas_frame_o = record_frame_q;
   assign meas_shift_o = record_shift_q;
   assign meas_due_o = record_due_q;
   assign meas_overshoot_o = record_overshoot_q;
+  assign meas_fill_o = record_fill_q;
+  assign status_fill_o = fill_seen_q ? record_fill_q : '0;
   assign meas_ref_o = record_ref_q;
 
   // tail, horizon and events
@@ -763,7 +831,13 @@ module bmcr_sched_play
       record_overshoot_q
   ) && $stable(
       record_frame_q
+  ) && $stable(
+      record_fill_q
   ));
+
+  // the preparation waits for a pending measurement, so a record is never held up after it
+  a_record_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_write |-> !record_busy);
 
   a_job_taps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
