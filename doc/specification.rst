@@ -101,7 +101,7 @@ Before the plan, ``make synth`` gave 50,583 cells. About 2,100 of the 2,962 cell
      - 5,800
    * - scheduler
      - 9,873
-     - One playout datapath visits the four streams in turn, with each stream's state (read position, mute shift, group counters, record) in a register array that is read and written once per visit. A frame has 8,000 cycles, so the visits leave the production rate unchanged. Not reached: ``make synth`` gives 10,126 cells with 2,163 registers, the fill and the wider overshoot of the measurement records and the latched partition included. The shared frame preparation now also forms the fill and the look-ahead, and duplicate registers are gone, but the four playout controllers remain. They hold 397 registers each (read position, record, descriptor, tail and horizon), and a register with its load multiplexer and output inverter costs about 2.3 cells, so those registers take about 3,600 cells before any logic. Sharing the datapath alone does not reach the budget.
+     - One playout datapath visits the four streams in turn, with each stream's state (read position, mute shift, group counters, record) in a register array that is read and written once per visit. A frame has 8,000 cycles, so the visits leave the production rate unchanged. Not reached: ``make synth`` gives 10,262 cells with 2,172 registers, the fill and the wider overshoot of the measurement records, the latched partition and the measurement checks of edge and period included. The shared frame preparation now also forms the fill and the look-ahead, and duplicate registers are gone, but the four playout controllers remain. They hold 397 registers each (read position, record, descriptor, tail and horizon), and a register with its load multiplexer and output inverter costs about 2.3 cells, so those registers take about 3,600 cells before any logic. Sharing the datapath alone does not reach the budget.
      - 6,300
    * - codec ports, four
      - 7,720
@@ -358,7 +358,7 @@ Ports
 Groups
 ~~~~~~
 
-A port's group holds F = R / 48 kHz frames of C samples in slot order. Its first entry has ``group_start`` set and every entry carries the group's 2-bit tag. A port reports every word-clock edge once it is enabled and live, with the tag t that it started or missed. On each report the scheduler produces the group with tag t + 1 for that port. If group t is still being produced when a missed report for t arrives, its remaining frames are skipped (the read position moves on without producing them) and group t + 1 is started. Entries of a skipped group that are already in the FIFO are discarded by the port.
+A port's group holds F = R / 48 kHz frames of C samples in slot order. Its first entry has ``group_start`` set and every entry carries the group's 2-bit tag. A port reports every period start (see Codec port and framer) once it is enabled and live, with the tag t that it started or missed. On each report the scheduler produces the group with tag t + 1 for that port. If group t is still being produced when a missed report for t arrives, its remaining frames are skipped (the read position moves on without producing them) and group t + 1 is started. Entries of a skipped group that are already in the FIFO are discarded by the port.
 
 The scheduler writes an entry only when the port FIFO has room for it, counting entries whose results are still in flight. Ports are served round robin, one entry a cycle at most. A port's entries reach its FIFO in order, so a port never has bypass reads and resampler jobs in flight at once.
 
@@ -439,6 +439,8 @@ A stream holds one record per group, and the rate estimator takes one measuremen
 * heads passed while the stream ramps down for a change of reference.
 
 The queue is popped at most once per frame, so timestamps one frame apart or closer are not all seen.
+
+A report gives a measurement, and an aligning frame a verdict, only if a word-clock edge was timestamped fewer than 256 core cycles before the report and ``period_i`` lies within 1/256 of the nominal 20,833.33 ns (1,365,333,333 in units of 2^-16 ns). A report that follows its edge by more, such as a start at the wrap of the bit count, or a period ended by a moved edge, drops the record, so a single odd period leaves the loops alone and a lasting shift reaches them from the next period on.
 
 Fill
 ~~~~

@@ -40,6 +40,10 @@ module bmcr_sched_meas
   localparam int unsigned HalfW = TimeW / 2;
   localparam int unsigned AgeW = 2;
   localparam logic [AgeW-1:0] AgeUnknown = 2'd2;
+  localparam int unsigned EdgeCycleW = 9;
+  localparam logic [EdgeCycleW-1:0] EdgeRecent = EdgeCycleW'(256);
+  localparam logic [PeriodW-1:0] NominalPeriod = PeriodW'(64'd1_365_333_333);
+  localparam logic [PeriodW-1:0] PeriodSlack = NominalPeriod >> 8;
 
   // one 32-bit adder steps through both halves of every sum
   typedef enum logic [4:0] {
@@ -67,9 +71,23 @@ module bmcr_sched_meas
   logic [AgeW-1:0] edge_age_q[NumStreams];
   logic [NumStreams-1:0] edge_seen_q;
   logic [NumStreams-1:0] report_fresh_q;
+  logic [EdgeCycleW-1:0] edge_cycles_q;
+
+  // core cycles since the newest edge, saturating
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_cycles_q <= '1;
+    end else if (edge_i) begin
+      edge_cycles_q <= '0;
+    end else if (edge_cycles_q != '1) begin
+      edge_cycles_q <= edge_cycles_q + 1'b1;
+    end
+  end
 
   // a period that the port starts on its own bit count has no edge of its own, and the
-  // previous timestamp would be a period off, so such a report is marked stale
+  // previous timestamp would be a period off, so such a report is marked stale. The report of
+  // an edge follows it by about 45 cycles, so a report long after the newest edge is stale too,
+  // which catches a cut edge followed by a start at the wrap of the count.
   for (genvar s = 0; s < NumStreams; s++) begin : g_report_edge
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -79,7 +97,7 @@ module bmcr_sched_meas
       end else begin
         if (report_valid_i[s]) begin
           edge_age_q[s] <= AgeW'(edge_i);
-          report_fresh_q[s] <= edge_seen_q[s];
+          report_fresh_q[s] <= edge_seen_q[s] && (edge_cycles_q < EdgeRecent);
         end else if (edge_i && (edge_age_q[s] != AgeUnknown)) begin
           edge_age_q[s] <= edge_age_q[s] + 1'b1;
         end
@@ -300,6 +318,13 @@ module bmcr_sched_meas
 
   logic start_previous;
 
+  // a period of the wrong length, such as one ended by a moved edge, gives no measurement, and
+  // 1/256 of the period is far above the synthesizer's range and below the smallest cut period
+  logic period_nominal;
+
+  assign period_nominal = (period_i > NominalPeriod - PeriodSlack)
+      && (period_i < NominalPeriod + PeriodSlack);
+
   assign start_previous = (edge_age_q[start_sel] != '0) || edge_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -328,7 +353,8 @@ module bmcr_sched_meas
       if (start_meas || start_align) begin
         stream_q <= start_sel;
         previous_q <= start_previous;
-        valid_q <= period_valid_i && report_fresh_q[start_sel] && (edge_age_q[start_sel] == '0
+        valid_q <= period_valid_i && period_nominal && report_fresh_q[start_sel]
+            && (edge_age_q[start_sel] == '0
             || (edge_age_q[start_sel] == AgeW'(1) && !edge_i));
         ref_q <= meas_ref_i[start_sel];
       end
