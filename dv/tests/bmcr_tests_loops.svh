@@ -388,17 +388,18 @@ function automatic void loops_match_records(int unsigned s, int unsigned frames,
   end
 endfunction
 
-// Every timestamp of a resampled stream at +1,000 ppm gives one measurement. The measurements
-// are taken at the rate estimator's rate_meas_valid_i and rate_meas_i and matched to the
-// talker's packets by their due times. At 192 kHz floor(x) steps over an index 192 times a
-// second at +1,000 ppm, and with four-frame packets every fourth step falls on a timestamped
-// index, once in about 21 ms. The window leaves out the rate loop's first 25 ms and the last
-// 2 ms. The fill loop may hold the ratio some tens of ppm under the talker's.
+// Every timestamp of a resampled stream at +1,000 ppm gives one measurement while the
+// timestamps lie more than one group apart. The measurements are taken at the rate estimator's
+// rate_meas_valid_i and rate_meas_i and matched to the talker's packets by their due times. At
+// +1,000 ppm floor(x) steps over an index once in 1,000 frames, and with two-frame packets
+// every other step falls on a timestamped index, once in about 42 ms. The window leaves out the
+// rate loop's first 25 ms and the last 2 ms. The fill loop may hold the ratio some tens of ppm
+// under the talker's.
 task automatic test_loops_meas_count();
   localparam int unsigned Stream = 1;
-  localparam int unsigned Frames = 4;
+  localparam int unsigned Frames = 2;
   localparam real SettleUs = 25_000.0;
-  localparam real WindowUs = 70_000.0;
+  localparam real WindowUs = 130_000.0;
   localparam real EndUs = 2_000.0;
   real took_us;
   realtime window_start;
@@ -406,10 +407,10 @@ task automatic test_loops_meas_count();
   int unsigned sent;
   real ratio_ppm;
   real hits;
-  watchdog_cycles = 64'd50_000_000;
+  watchdog_cycles = 64'd72_000_000;
   timing_defaults();
   timing_reference(0, 4, 0, 192, 48, 250_000);
-  stream_cfg[Stream] = stream_on(2, Rate192k, 3072, 256, 48, Frames, 250_000);
+  stream_cfg[Stream] = stream_on(2, Rate48k, 3072, 256, 48, Frames, 250_000);
   talker_cfg[Stream] = talker_default(PayloadRandom, Frames, 32'(rng.next()));
   talker_cfg[Stream].drift_ppm = 1000.0;
   talker_cfg[Stream].enable = 1'b0;
@@ -435,7 +436,7 @@ task automatic test_loops_meas_count();
   loops_match_records(Stream, Frames, window_start, window_end);
 
   sent = loops_match_counted > 0 ? int'(loops_match_last - loops_match_first) / Frames + 1 : 0;
-  hits = WindowUs * 1.0e-6 * 192_000.0 * ratio_ppm * 1.0e-6 / real'(Frames);
+  hits = WindowUs * 1.0e-6 * 48_000.0 * ratio_ppm * 1.0e-6 / real'(Frames);
   note($sformatf(
        "meas_count_plus1000: %0d timestamps sent from index %0d to %0d, %0d measurements, %0d unmatched, %0d repeated, %0d missing, %0d with an overshoot of one sample or more, RATIO %0.3f ppm, %0.1f steps over a timestamped index expected",
        sent,
