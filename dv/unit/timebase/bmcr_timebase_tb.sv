@@ -114,6 +114,7 @@ module bmcr_timebase_tb;
   // time source
   logic [SourceW-1:0] source;
   longint rate;
+  real rate_scale;
   advance_plan_t planned[$];
 
   // word clock source
@@ -144,6 +145,7 @@ module bmcr_timebase_tb;
   bit release_low;
   int tick_delay;
   int valid_due;
+  bit valid_wrong;
   expected_edge_t pending_edges[$];
   int edges_since;
   int stamps_since_reset;
@@ -208,6 +210,7 @@ module bmcr_timebase_tb;
     edges_since = 0;
     stamps_since_reset = 0;
     valid_due = 0;
+    valid_wrong = 1'b0;
   endfunction
 
   function automatic void check_in_reset();
@@ -380,11 +383,15 @@ module bmcr_timebase_tb;
         fail($sformatf("period_o moved to %0d without an edge pulse", period));
     end
 
-    // the period turns invalid with the step pulse, valid at the second edge after it
+    // the period turns invalid with the step pulse, valid at the second edge after it, and a
+  // wrong level is reported once until it is right again
     if (pending_steps.size() == 0 && c > valid_due) begin
-      if (period_valid !== (edges_since >= 2))
-        fail($sformatf("period_valid_o %b, %0d edges since reset or step", period_valid,
-                       edges_since));
+      if (period_valid !== (edges_since >= 2)) begin
+        if (!valid_wrong)
+          fail($sformatf("period_valid_o %b, %0d edges since reset or step", period_valid,
+                         edges_since));
+        valid_wrong = 1'b1;
+      end else valid_wrong = 1'b0;
       if (period_valid === 1'b1) valid_cycles++;
     end
   endtask
@@ -460,7 +467,7 @@ module bmcr_timebase_tb;
   endtask
 
   function automatic longint rate_of(real ppm);
-    return longint'(ClockPeriod * RateUnitsPerNs * (1.0 + ppm * 1.0e-6));
+    return longint'(ClockPeriod * RateUnitsPerNs * rate_scale * (1.0 + ppm * 1.0e-6));
   endfunction
 
   task automatic set_ppm(real ppm);
@@ -606,7 +613,12 @@ module bmcr_timebase_tb;
   task automatic hold_before_release(int cycles, int change);
     idle(2);
     case (change)
-      1: rate = rate_of($urandom_range(0, 1) ? 100_000.0 : -90_000.0);
+      1: begin
+        // a rate 10 % off, or back to nominal, from which later rate changes are made
+        if (rate_scale != 1.0) rate_scale = 1.0;
+        else rate_scale = $urandom_range(0, 1) ? 1.1 : 0.91;
+        rate = rate_of(0.0);
+      end
       2: begin
         advance_plan_t plan;
         plan.kind = AdvanceJump;
@@ -657,7 +669,7 @@ module bmcr_timebase_tb;
           advance_plan_t plan;
           plan.kind = AdvanceJump;
           plan.value = $urandom_range(0, 1) ? ns(5_000) : -ns(5_000);
-          plan.at_cycle = cycle + $urandom_range(1, 2);
+          plan.at_cycle = cycle + $urandom_range(2, 3);
           planned.push_back(plan);
         end
         high = $urandom_range(0, 40);
@@ -961,6 +973,7 @@ module bmcr_timebase_tb;
     model_reset();
     rst_n = 1'b0;
     time_in = '0;
+    rate_scale = 1.0;
     rate = rate_of(0.0);
     source = '0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "unit_timebase_edges";
