@@ -24,6 +24,9 @@ Testbenches
    * - rate estimator
      - ``bmcr_rate_est_tb``
      - the rate estimator against a plant of four streams and a product-job responder with random delays
+   * - time base
+     - ``bmcr_timebase_tb``
+     - the time base with a local time source on the core clock (64-bit ns and 16 fraction bits, advanced by a rate-corrected increment near 2.604 ns, with rate changes and steps) and a word clock asynchronous to the core clock, compressed to half periods of 24 to 4,010 cycles, against a model of the unit's rules
 
 The model packages are ``bmcr_model_pkg`` (registers, commit checks, the ingress rules, rings and counters), ``bmcr_resampler_model_pkg`` (the resampler's arithmetic, bit-exact) and ``bmcr_loop_model_pkg`` (the servo and rate loops, bit-exact, with linear loop theory for their responses).
 
@@ -101,6 +104,18 @@ Tests
      - a 192 kHz resampled stream at +1,000 ppm with four-frame packets. Over 70 ms, from 25 ms after the stream starts, every timestamp gives exactly one measurement at the rate estimator's ``rate_meas_i``, matched to its packet by the due time, with an overshoot in [0, 2) samples, and the steps of floor(x) over a timestamped index give overshoots of one sample or more
    * - ``unit_servo_*``
      - bit-exact frequency words, responses against linear loop theory for 125 us and 1 ms measurement periods, lock qualified over ticks with measurements at any spacing (``unit_servo_lock_ticks``), lock time from 100 ppm at 125 us and 1 ms measurement periods, holdover, steps, realignment, clamps
+   * - ``unit_timebase_edges``
+     - thousands of word-clock rises at random phases while ``edge_time_o`` wraps at 2^48 ns, every output checked every cycle. A timestamp must equal T[k] + inc/2 within two units, where T[k] is the local time registered at the edge at which the synchronizer's first flop first sees the rise, and lie within half an increment of the pin's own time, with a mean error near zero
+   * - ``unit_timebase_reset``, ``unit_timebase_reset_low``
+     - core resets at random points, with the word clock high over the release, rising in the reset, rising from just before the first clock edge after the release, in flight through the synchronizer, and a second reset in the first cycle after the first. The rate may change by 10 % or the time may jump while the reset lasts, and a step may follow at the second or third advance. No edge pulse, timestamp or valid period may come from before the first rise sampled after the release. ``unit_timebase_reset_low`` keeps the word clock low from before each reset until 20 cycles after its release
+   * - ``unit_timebase_step``
+     - steps forward and back from 3 ns to 1 s, by 2^36 and 2^64 units (the moduli of the tick grid and of ``edge_time_o``), a stalled advance, one of -1 unit, steps in consecutive cycles and between the two edges after a step, steps just before and after a tick. One ``step_o`` per step, the period invalid until two more edges, the tick grid re-anchored
+   * - ``unit_timebase_rate``
+     - rate changes within +/-500 ppm, single advances at exactly the edge of the step window and one unit beyond it, a climb to +8 % in steps of 2,000 ppm and back, a change of 6 % that is no step and one of 6.6 % that leaves the increment behind
+   * - ``unit_timebase_random``
+     - a seeded mixture of the above
+   * - ``unit_timebase_tick``
+     - ``tick_o`` in the first cycle whose registered local time reaches the grid point, after reset, a step and a second reset. The other time base tests take the pulse latency of their first tick and hold every later tick to it
    * - ``unit_rate_*``
      - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium, fill errors of +/-10 samples at the reset gains against the fill loop's theory (``unit_rate_fill_plus10``, ``unit_rate_fill_minus10``), the fill taken from the record and never from the status (``unit_rate_fill_record``), overshoots up to four samples at every rate (``unit_rate_overshoot``)
 
@@ -147,6 +162,25 @@ The top-level loop tests give these results with seed 1, each measured by ``make
      - ``FILL`` 10.8 samples under the target after the delay change and 10.6 under it 80 ms later
    * - ``meas_count_plus1000``
      - 3,360 measurements for 3,363 timestamps, and 1,501 overshoots of two samples or more, where the timestamps lie one group apart
+
+Time base
+---------
+
+The time base testbench reads the specification's latency as follows. The local time source is a register on the core clock, so the value that ``time_i`` shows after a rising edge is the local time at that edge, one cycle older than the edge that registers it. L counts the whole cycles strictly between the cycle in which the synchronizer's first flop holds the rise and the detection cycle. With a steady advance the timestamp is then T[k] + inc/2 whatever the depth of the detection pipeline, and the testbench changes rates and steps only away from word-clock rises so that this holds. The specification gives no cycle for ``edge_o`` and ``step_o``. The testbench accepts an edge pulse up to six cycles after the detection cycle, well inside the latency of the port's report of the same edge, which the specification orders after the pulse, and a step pulse up to six cycles after the cycle that registers the stepped time. ``period_valid_o`` may turn high in the cycle after the second edge pulse.
+
+The results below come from ``make test TEST=name SEED=1``. The three failing tests are listed in ``dv/tests/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - ``unit_timebase_edges``
+     - passes, 2,271 edges, timestamp error against the pin from -0.497 to +0.498 increments with a mean of -0.005
+   * - ``unit_timebase_reset``, ``unit_timebase_random``
+     - fail. A release with the word clock high gives an edge pulse three cycles later with no rise of the pin, and the period turns valid one edge early. A rise that the first flop samples at the second or third clock edge after the release is stamped 0.45 to 0.55 increments late.
+   * - ``unit_timebase_tick``
+     - fails. Every tick comes three cycles after the first cycle whose registered local time reaches the grid point. The grid and its re-anchoring are exact.
 
 Long runs
 ---------
