@@ -10,7 +10,7 @@ module bmcr_timebase_tb;
   localparam int unsigned MaxErrors = 40;
   localparam int unsigned History = 256;
 
-  // The specification gives no cycle for the edge and step pulses. The edge pulse must come
+  // the specification gives no cycle for the edge and step pulses. The edge pulse must come
   // before the port's report of the same edge, which reaches the core at the earliest about ten
   // cycles after the pin (half a bit clock at 24.576 MHz and a two-flop synchronizer), so the
   // testbench takes it from the detection cycle up to EdgeLatency cycles later, and a step pulse
@@ -26,7 +26,7 @@ module bmcr_timebase_tb;
   // period_valid_o turns high in the cycle of the second edge pulse or in the next one
   localparam int unsigned ValidLatency = 1;
 
-  // Rates and steps change only while the word clock is high and GuardCycles after its rise,
+  // rates and steps change only while the word clock is high and GuardCycles after its rise,
   // and every half period lasts MinHalfCycles or more, so the advance is steady from well
   // before the first flop samples a rise until its pulse has left.
   localparam int unsigned GuardCycles = 20;
@@ -37,9 +37,8 @@ module bmcr_timebase_tb;
   localparam int unsigned SourceW = LocalTimeW + SourceFracW;
   localparam real RateUnitsPerNs = 4294967296.0;
   localparam logic [LocalTimeW-1:0] TickSpan = LocalTimeW'(TickNs) << FracW;
-  localparam logic [LocalTimeW-1:0] NsUnit = LocalTimeW'(1) << FracW;
 
-  // Timestamps, in 2^-16 ns. The local time source is a register on the core clock, so the
+  // timestamps, in 2^-16 ns. The local time source is a register on the core clock, so the
   // value it presents after rising edge n - 1 is the local time at that edge, and the time base
   // registers it at edge n as T[n]. A rise that the synchronizer's first flop sees first at edge
   // k happened within the cycle before, at a local time from T[k] to T[k] + inc, T[k] + inc/2 on
@@ -133,7 +132,6 @@ module bmcr_timebase_tb;
 
   // model
   bit running;
-  int first_cycle;
   logic [LocalTimeW-1:0] time_prev;
   bit inc_set;
   logic [LocalTimeW-1:0] inc;
@@ -266,7 +264,6 @@ module bmcr_timebase_tb;
     expect_tick = 1'b0;
     if (!running) begin
       running = 1'b1;
-      first_cycle = c;
       if (trace) $display("%0d: first cycle after reset, word clock %b", c, sample);
       next_grid = time_now + TickSpan;
       sample_prev = sample;
