@@ -1,5 +1,7 @@
 +incdir+.
 dv/model/bmcr_resampler_model_pkg.sv
 dv/model/bmcr_model_pkg.sv
+dv/tb/bmcr_tb_apb_if.sv
 dv/tb/bmcr_tb_pkg.sv
 dv/tb/bmcr_tb.sv
+dv/tb/bmcr_tb_cover.sv

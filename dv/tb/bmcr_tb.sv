@@ -57,19 +57,16 @@ module bmcr_tb;
   int unsigned seed;
   bmcr_rng rng;
   longint unsigned checks;
-  int unsigned errors;
   longint unsigned cycle;
   longint unsigned watchdog_cycles = 64'd8_000_000;
 
-  // checks: check() counts one check, fail() reports one failure
+  // checks: check() counts one check, fail() reports one failure, and a test may add to checks
   function automatic void fail(string message);
-    errors++;
-    if (errors <= MaxErrorReports) $error("[%0t] %s", $realtime, message);
+    bmcr_tb_log::fail(message);
   endfunction
 
   function automatic void check(bit condition, string message);
-    checks++;
-    if (!condition) fail(message);
+    bmcr_tb_log::check(condition, message);
   endfunction
 
   function automatic void note(string message);
@@ -455,10 +452,18 @@ module bmcr_tb;
       if (b == 0) packet.first_beat_time = time_value;
       axis_beats++;
     end
-    axis_req.tvalid <= 1'b0;
-    axis_req.tlast  <= 1'b0;
     axis_sent.push_back(packet);
   endtask
+
+  // beats as the design takes them: tvalid and tready sampled in mid-cycle, counted at the edge
+  longint unsigned axis_taken;
+  bit axis_take_next;
+
+  always @(negedge clk) axis_take_next = axis_req.tvalid === 1'b1 && axis_rsp.tready === 1'b1;
+
+  always @(posedge clk) begin
+    if (axis_take_next) axis_taken++;
+  end
 
   initial begin : axis_driver
     int pick;
@@ -471,6 +476,12 @@ module bmcr_tb;
         axis_drive(talker_queue[pick].pop_front());
         pick = axis_pick();
       end
+
+      // Drop tvalid only once no packet follows. Verilator commits two nonblocking writes of
+      // one variable in a process in the order of the source, not of execution, so a drop at
+      // the end of each packet overrode the next packet's first beat.
+      axis_req.tvalid <= 1'b0;
+      axis_req.tlast  <= 1'b0;
     end
   end
 
@@ -508,48 +519,15 @@ module bmcr_tb;
   end
 
   // APB host: apb_write(addr, data, strb, expect_error), apb_read(addr, data, expect_error)
-  int unsigned apb_timeout = 2000;
-  bit apb_busy;
+  bmcr_tb_apb_if apb_bus (.clk(clk));
+  bmcr_apb_host apb;
+
+  assign apb_req = apb_bus.req;
+  assign apb_bus.rsp = apb_rsp;
 
   task automatic apb_transfer(logic [ApbAddrW-1:0] addr, bit write, logic [31:0] wdata,
                               logic [3:0] strb, bit expect_error, output logic [31:0] rdata);
-    int unsigned waited;
-    @(posedge clk);
-    while (apb_busy) @(posedge clk);
-    apb_busy = 1'b1;
-    apb_req.paddr <= addr;
-    apb_req.psel <= 1'b1;
-    apb_req.penable <= 1'b0;
-    apb_req.pwrite <= write;
-    apb_req.pwdata <= write ? wdata : 32'(rng.next());
-    apb_req.pstrb <= write ? strb : 4'h0;
-    apb_req.pprot <= 3'(rng.next());
-    @(posedge clk);
-    apb_req.penable <= 1'b1;
-    waited = 0;
-    @(posedge clk);
-    while (apb_rsp.pready !== 1'b1) begin
-      waited++;
-      if (waited > apb_timeout) begin
-        fail($sformatf(
-             "APB %s 0x%03h: no pready after %0d cycles", write ? "write" : "read", addr, waited));
-        break;
-      end
-      @(posedge clk);
-    end
-    rdata = apb_rsp.prdata;
-    check(apb_rsp.pslverr === expect_error, $sformatf(
-          "APB %s 0x%03h: pslverr %b, expected %b",
-          write ? "write" : "read",
-          addr,
-          apb_rsp.pslverr,
-          expect_error
-          ));
-    if (!write && !expect_error)
-      check(!$isunknown(rdata), $sformatf("APB read 0x%03h: unknown data %h", addr, rdata));
-    apb_req.psel <= 1'b0;
-    apb_req.penable <= 1'b0;
-    apb_busy = 1'b0;
+    apb.transfer(addr, write, wdata, strb, expect_error, rdata);
   endtask
 
   task automatic apb_write(logic [ApbAddrW-1:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF,
@@ -1168,17 +1146,22 @@ module bmcr_tb;
   endtask
 
   task automatic finish_test();
+    longint unsigned total;
+    @(negedge clk);
+    check(axis_taken == axis_beats, $sformatf(
+          "the design took %0d AXI beats, the driver counted %0d", axis_taken, axis_beats));
     note($sformatf(
          "%0d checks, %0d failures, %0d beats, %0d stall cycles, %0d frequency words",
-         checks,
-         errors,
+         checks + bmcr_tb_log::checks,
+         bmcr_tb_log::errors,
          axis_beats,
          axis_stall_cycles,
          synth_words
          ));
-    if (errors == 0 && checks > 0) $display("PASS %s", test_name);
-    else if (checks == 0) $error("FAIL %s: nothing was checked", test_name);
-    else $error("FAIL %s: %0d of %0d checks failed", test_name, errors, checks);
+    total = checks + bmcr_tb_log::checks;
+    if (bmcr_tb_log::errors == 0 && total > 0) $display("PASS %s", test_name);
+    else if (total == 0) $error("FAIL %s: nothing was checked", test_name);
+    else $error("FAIL %s: %0d of %0d checks failed", test_name, bmcr_tb_log::errors, total);
     $finish;
   endtask
 
@@ -1216,11 +1199,13 @@ module bmcr_tb;
       "mixed_rates": test_mixed_rates();
       default: found = 1'b0;
     endcase
-    if (!found) tests_errors_run(name, found);
-    if (!found) tests_timing_run(name, found);
-    if (!found) tests_mutants_run(name, found);
-    if (!found) tests_review_run(name, found);
-    if (!found) tests_loops_run(name, found);
+    // Each group of tests runs as a process of its own, so that Verilator compiles it as a
+    // function of its own rather than one function holding every test.
+    if (!found) fork tests_errors_run(name, found); join
+    if (!found) fork tests_timing_run(name, found); join
+    if (!found) fork tests_mutants_run(name, found); join
+    if (!found) fork tests_review_run(name, found); join
+    if (!found) fork tests_loops_run(name, found); join
     if (!found) $fatal(1, "unknown test %s", name);
   endtask
 
@@ -1232,7 +1217,8 @@ module bmcr_tb;
     rng = new(64'(seed));
     rst_n = 1'b0;
     bclk_rst_n = 1'b0;
-    apb_req = '0;
+    apb = new(apb_bus, rng);
+    bmcr_tb_log::max_reports = MaxErrorReports;
     start_ns = {14'd0, 50'(rng.next())} + 64'd1_000_000_000;
     time_set(start_ns);
     harness_defaults();

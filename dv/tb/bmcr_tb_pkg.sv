@@ -299,6 +299,86 @@ package bmcr_tb_pkg;
     endfunction
   endclass
 
+  // Check and failure counts live in a class so that the APB host and the module share them. Class
+  // methods are called rather than copied into every caller, which keeps the compiled testbench small.
+  class bmcr_tb_log;
+    static longint unsigned checks;
+    static int unsigned errors;
+    static int unsigned max_reports = 30;
+
+    static function void fail(string message);
+      errors++;
+      if (errors <= max_reports) $error("[%0t] %s", $realtime, message);
+    endfunction
+
+    static function void check(bit condition, string message);
+      checks++;
+      if (!condition) fail(message);
+    endfunction
+  endclass
+
+  // APB host, one transfer at a time
+  class bmcr_apb_host;
+    virtual bmcr_tb_apb_if bus;
+    bmcr_rng rng;
+    int unsigned timeout;
+    bit busy;
+
+    function new(virtual bmcr_tb_apb_if bus, bmcr_rng rng);
+      this.bus = bus;
+      this.rng = rng;
+      timeout = 2000;
+      busy = 1'b0;
+      bus.req = '0;
+    endfunction
+
+    task transfer(logic [ApbAddrW-1:0] addr, bit write, logic [31:0] wdata, logic [3:0] strb,
+                  bit expect_error, output logic [31:0] rdata);
+      int unsigned waited;
+      @(posedge bus.clk);
+      while (busy) @(posedge bus.clk);
+      busy = 1'b1;
+      bus.req.paddr <= addr;
+      bus.req.psel <= 1'b1;
+      bus.req.penable <= 1'b0;
+      bus.req.pwrite <= write;
+      bus.req.pwdata <= write ? wdata : 32'(rng.next());
+      bus.req.pstrb <= write ? strb : 4'h0;
+      bus.req.pprot <= 3'(rng.next());
+      @(posedge bus.clk);
+      bus.req.penable <= 1'b1;
+      waited = 0;
+      @(posedge bus.clk);
+      while (bus.rsp.pready !== 1'b1) begin
+        waited++;
+        if (waited > timeout) begin
+          bmcr_tb_log::fail($sformatf(
+                            "APB %s 0x%03h: no pready after %0d cycles",
+                            write ? "write" : "read",
+                            addr,
+                            waited
+                            ));
+          break;
+        end
+        @(posedge bus.clk);
+      end
+      rdata = bus.rsp.prdata;
+      bmcr_tb_log::check(bus.rsp.pslverr === expect_error, $sformatf(
+                         "APB %s 0x%03h: pslverr %b, expected %b",
+                         write ? "write" : "read",
+                         addr,
+                         bus.rsp.pslverr,
+                         expect_error
+                         ));
+      if (!write && !expect_error)
+        bmcr_tb_log::check(!$isunknown(rdata), $sformatf(
+                           "APB read 0x%03h: unknown data %h", addr, rdata));
+      bus.req.psel <= 1'b0;
+      bus.req.penable <= 1'b0;
+      busy = 1'b0;
+    endtask
+  endclass
+
   // one AXI4-Stream packet
   class bmcr_packet;
     int unsigned stream;
