@@ -105,3 +105,47 @@ Mutation testing
 ----------------
 
 A script draws one-line faults across the RTL units from a fixed seed and a fixed list of operators, and the table of faults, the test that should catch each and its result is kept with it. ``make mutants`` applies each row marked for CI to a copy of the design and runs its test.
+
+Coverage
+--------
+
+Every test of the lists also runs under Verilator, from one build of each testbench: the top-level testbench with the RTL, and each unit testbench with its own files. The test is chosen at run time by ``+TEST``, as in the simulator, and a test must pass in both. ``make coverage`` builds the testbenches, runs the whole list with ``JOBS`` tests at a time (3 unless set), merges the coverage data of every run with ``verilator_coverage`` and measures the line and branch coverage of the files under ``rtl/`` alone. ``make test-verilator TEST=name`` runs one test from the same build.
+
+The target fails when a build or a step cannot run, when any test fails under Verilator, when line or branch coverage is under 90 %, when an exclusion no longer names its line, or when a cover point below has no hit. A coverage hole gets a test. A line is excluded only when the design cannot reach it, and every exclusion is listed in ``dv/coverage/exclusions.txt`` by file and line together with the line's text and the reason, so that an exclusion whose line has moved fails the target instead of excluding another line.
+
+The build splits the generated C++ into files and functions of bounded size, compiles it in ``JOBS`` parallel jobs at a low optimization level, and turns off Verilator's deduplication of identical logic, whose run time grows with the square of the testbench's inlined calls. The APB host is a class, so that its transfers are called rather than copied into every test, and each group of tests runs as a process of its own, so that no compiled function holds every test.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are concurrent ``cover property`` statements in ``bmcr_tb_cover``, which is bound into ``bmcr_top``. They observe only the block's ports and the unit ports named in the Beatrice-MCR unit specification. Verilator counts their hits into the same coverage data, and the target reads the merged counts, since ``get_coverage()`` returns zero there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover points
+     - hit when
+   * - ``cover_in_sequence``, per stream
+     - a first beat carries the commit index of an active, enabled stream
+   * - ``cover_late``, ``cover_gap``, ``cover_malformed``, ``cover_overrun``, per stream
+     - the ingress reports ``LATE``, ``MISSING``, ``MALFORMED`` or ``OVERRUN`` for the stream
+   * - ``cover_discontinuity``, ``cover_stale``, per stream
+     - the ingress reports ``DISCONT`` with a resynchronization of the stream within 8 cycles, or without one
+   * - ``cover_rate_48k``, ``cover_rate_96k``, ``cover_rate_192k``
+     - a stream plays at that rate
+   * - ``cover_state_disabled``, ``cover_state_waiting``, ``cover_state_aligning``, ``cover_state_playing``
+     - a stream is in that state (the muted state is reserved and never entered, so it has no cover point)
+   * - ``cover_gear_to_tracking``, ``cover_gear_to_acquisition``
+     - the servo locks or unlocks, which changes its gains
+   * - ``cover_holdover``, ``cover_rejoin``
+     - the servo enters holdover, and leaves it when measurements return
+   * - ``cover_ref_change_in_place``, ``cover_ref_change_ramp``
+     - after a change of reference the old reference goes on without a silent group for 48 groups, or plays a silent group within them
+   * - ``cover_irq_*``
+     - each event that sets an ``EVENTS`` bit of a stream (``COMMIT_ERROR`` as read from ``EVENTS``), each global interrupt cause, and ``irq_o`` high
+   * - ``cover_refuse_fit``, ``cover_refuse_overlap``, ``cover_refuse_depth``, ``cover_refuse_channels``, ``cover_refuse_rate``
+     - a commit of an enabled stream whose shadow, as written over APB, breaks that rule of the commit check
+   * - ``cover_fifo_full``, ``cover_fifo_empty``
+     - an enabled codec port's FIFO has no free entry, or all 16 free
+   * - ``cover_arb_bypass_over_write``, ``cover_arb_write_over_tap``, ``cover_arb_tap_over_write``
+     - an ingress write waits while no tap read is granted (a bypass read holds the port), or a write and a tap read request the port in one cycle and the write or the tap read is granted
