@@ -940,17 +940,18 @@ module bmcr_rate_est_tb;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     trace = $test$plusargs("TRACE");
     void'($urandom(seed));
+    // each test is a process of its own, so that Verilator compiles it as a function of its own
     case (test_name)
-      "unit_rate_loop": test_loop();
-      "unit_rate_1ms": test_1ms();
-      "unit_rate_fill": test_fill();
-      "unit_rate_clamp": test_clamp();
-      "unit_rate_lock": test_lock();
-      "unit_rate_status": test_status();
-      "unit_rate_offset": test_offset();
-      "unit_rate_latency": test_latency();
-      "unit_rate_reset": test_reset();
-      "unit_rate_random": test_random();
+      "unit_rate_loop": fork test_loop(); join
+      "unit_rate_1ms": fork test_1ms(); join
+      "unit_rate_fill": fork test_fill(); join
+      "unit_rate_clamp": fork test_clamp(); join
+      "unit_rate_lock": fork test_lock(); join
+      "unit_rate_status": fork test_status(); join
+      "unit_rate_offset": fork test_offset(); join
+      "unit_rate_latency": fork test_latency(); join
+      "unit_rate_reset": fork test_reset(); join
+      "unit_rate_random": fork test_random(); join
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();

@@ -967,20 +967,21 @@ module bmcr_servo_tb;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     trace = $test$plusargs("TRACE");
     void'($urandom(seed));
+    // each test is a process of its own, so that Verilator compiles it as a function of its own
     case (test_name)
-      "unit_servo_phase": test_phase();
-      "unit_servo_freq": test_freq();
-      "unit_servo_ramp": test_ramp();
-      "unit_servo_1ms": test_1ms();
-      "unit_servo_lock": test_lock();
-      "unit_servo_lock_time": test_lock_time();
-      "unit_servo_holdover": test_holdover();
-      "unit_servo_step": test_step();
-      "unit_servo_realign": test_realign();
-      "unit_servo_clamp": test_clamp();
-      "unit_servo_enable": test_enable();
-      "unit_servo_reset": test_reset();
-      "unit_servo_random": test_random();
+      "unit_servo_phase": fork test_phase(); join
+      "unit_servo_freq": fork test_freq(); join
+      "unit_servo_ramp": fork test_ramp(); join
+      "unit_servo_1ms": fork test_1ms(); join
+      "unit_servo_lock": fork test_lock(); join
+      "unit_servo_lock_time": fork test_lock_time(); join
+      "unit_servo_holdover": fork test_holdover(); join
+      "unit_servo_step": fork test_step(); join
+      "unit_servo_realign": fork test_realign(); join
+      "unit_servo_clamp": fork test_clamp(); join
+      "unit_servo_enable": fork test_enable(); join
+      "unit_servo_reset": fork test_reset(); join
+      "unit_servo_random": fork test_random(); join
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     idle(SettleCycles);
