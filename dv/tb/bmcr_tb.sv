@@ -1187,6 +1187,7 @@ module bmcr_tb;
   `include "dv/tests/bmcr_tests_mutants.svh"
   `include "dv/tests/bmcr_tests_review.svh"
   `include "dv/tests/bmcr_tests_loops.svh"
+  `include "dv/tests/bmcr_tests_coverage.svh"
 
   task automatic run_test(string name);
     bit found;
@@ -1206,6 +1207,7 @@ module bmcr_tb;
     if (!found) fork tests_mutants_run(name, found); join
     if (!found) fork tests_review_run(name, found); join
     if (!found) fork tests_loops_run(name, found); join
+    if (!found) fork tests_coverage_run(name, found); join
     if (!found) $fatal(1, "unknown test %s", name);
   endtask
 
