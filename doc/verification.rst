@@ -125,12 +125,12 @@ The cover points are concurrent ``cover property`` statements in ``bmcr_tb_cover
 
    * - cover points
      - hit when
-   * - ``cover_in_sequence``, per stream
+   * - ``cover_in_sequence_s``, for each stream s
      - a first beat carries the commit index of an active, enabled stream
-   * - ``cover_late``, ``cover_gap``, ``cover_malformed``, ``cover_overrun``, per stream
+   * - ``cover_late_s``, ``cover_gap_s``, ``cover_malformed_s``, ``cover_overrun_s``
      - the ingress reports ``LATE``, ``MISSING``, ``MALFORMED`` or ``OVERRUN`` for the stream
-   * - ``cover_discontinuity``, ``cover_stale``, per stream
-     - the ingress reports ``DISCONT`` with a resynchronization of the stream within 8 cycles, or without one
+   * - ``cover_discontinuity_s``, ``cover_stale_s``
+     - the ingress reports ``DISCONT`` with a resynchronization of the stream within 8 cycles of it, or without one
    * - ``cover_rate_48k``, ``cover_rate_96k``, ``cover_rate_192k``
      - a stream plays at that rate
    * - ``cover_state_disabled``, ``cover_state_waiting``, ``cover_state_aligning``, ``cover_state_playing``

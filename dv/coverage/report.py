@@ -191,7 +191,6 @@ def main():
 
     # cover points: every labelled point, summed over its instances
     hits = collections.defaultdict(int)
-    instances = collections.defaultdict(list)
     for keys, count in read_points(data):
         if not keys.get("page", "").startswith("v_user/"):
             continue
@@ -199,23 +198,17 @@ def main():
         match = re.search(r"(cover_\w+)", label)
         if not match:
             continue
-        hierarchy = keys.get("h", "")
-        stream = re.search(r"g_stream\[(\d+)\]", hierarchy)
-        name = match.group(1) + (f"[{stream.group(1)}]" if stream else "")
-        hits[name] += count
-        instances[name].append(hierarchy)
+        hits[match.group(1)] += count
     expected = cover_names(cover_source)
     missed = []
     for name in expected:
-        matching = [key for key in hits if key == name or key.startswith(name + "[")]
-        if not matching:
+        if name not in hits:
             print(f"FAIL cover point {name} is not in the coverage data")
             ok = False
             continue
-        for key in sorted(matching):
-            print(f"cover {key:40} {hits[key]}")
-            if hits[key] == 0:
-                missed.append(key)
+        print(f"cover {name:40} {hits[name]}")
+        if hits[name] == 0:
+            missed.append(name)
     for key in missed:
         print(f"FAIL cover point {key} was not hit")
         ok = False

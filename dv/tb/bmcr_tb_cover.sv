@@ -212,7 +212,7 @@ module bmcr_tb_cover
       apb_req_i.paddr < StreamBase + NumStreams * StreamStride &&
       apb_req_i.paddr[5:0] == 6'h3C && apb_rsp_o.prdata[9];
 
-  // packet kinds per stream
+  // first beats and discontinuities per stream
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream
     logic first;
     logic [EventWindow-1:0] discont_q;
@@ -235,24 +235,84 @@ module bmcr_tb_cover
 
     assign discont_late = discont_q[EventWindow-1];
     assign resync_near = |resync_q;
-
-    cover_in_sequence :
-    cover property (@(posedge clk_i) disable iff (!rst_ni)
-        first && ingress_pub[s].active && stream_ctl[s].enable && global_ctl.enable &&
-        axis_req_i.tuser.first_index == ingress_pub[s].commit_index);
-    cover_late :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[s].late);
-    cover_gap :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[s].missing);
-    cover_discontinuity :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) discont_late && resync_near);
-    cover_stale :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) discont_late && !resync_near);
-    cover_malformed :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[s].malformed);
-    cover_overrun :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[s].overrun);
   end
+
+  // packet kinds, one cover point per stream
+  cover_in_sequence_0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      g_stream[0].first && ingress_pub[0].active && stream_ctl[0].enable &&
+      global_ctl.enable && axis_req_i.tuser.first_index == ingress_pub[0].commit_index);
+  cover_late_0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[0].late);
+  cover_gap_0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[0].missing);
+  cover_discontinuity_0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      g_stream[0].discont_late && g_stream[0].resync_near);
+  cover_stale_0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      g_stream[0].discont_late && !g_stream[0].resync_near);
+  cover_malformed_0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[0].malformed);
+  cover_overrun_0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[0].overrun);
+
+  cover_in_sequence_1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      g_stream[1].first && ingress_pub[1].active && stream_ctl[1].enable &&
+      global_ctl.enable && axis_req_i.tuser.first_index == ingress_pub[1].commit_index);
+  cover_late_1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[1].late);
+  cover_gap_1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[1].missing);
+  cover_discontinuity_1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      g_stream[1].discont_late && g_stream[1].resync_near);
+  cover_stale_1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      g_stream[1].discont_late && !g_stream[1].resync_near);
+  cover_malformed_1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[1].malformed);
+  cover_overrun_1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[1].overrun);
+
+  cover_in_sequence_2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      g_stream[2].first && ingress_pub[2].active && stream_ctl[2].enable &&
+      global_ctl.enable && axis_req_i.tuser.first_index == ingress_pub[2].commit_index);
+  cover_late_2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[2].late);
+  cover_gap_2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[2].missing);
+  cover_discontinuity_2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      g_stream[2].discont_late && g_stream[2].resync_near);
+  cover_stale_2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      g_stream[2].discont_late && !g_stream[2].resync_near);
+  cover_malformed_2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[2].malformed);
+  cover_overrun_2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[2].overrun);
+
+  cover_in_sequence_3 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      g_stream[3].first && ingress_pub[3].active && stream_ctl[3].enable &&
+      global_ctl.enable && axis_req_i.tuser.first_index == ingress_pub[3].commit_index);
+  cover_late_3 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[3].late);
+  cover_gap_3 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[3].missing);
+  cover_discontinuity_3 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      g_stream[3].discont_late && g_stream[3].resync_near);
+  cover_stale_3 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      g_stream[3].discont_late && !g_stream[3].resync_near);
+  cover_malformed_3 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[3].malformed);
+  cover_overrun_3 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[3].overrun);
 
   // rates and stream states
   logic [2:0] playing_at_rate;
