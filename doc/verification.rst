@@ -149,3 +149,8 @@ The cover points are concurrent ``cover property`` statements in ``bmcr_tb_cover
      - an enabled codec port's FIFO has no free entry, or all 16 free
    * - ``cover_arb_bypass_over_write``, ``cover_arb_write_over_tap``, ``cover_arb_tap_over_write``
      - an ingress write waits while no tap read is granted (a bypass read holds the port), or a write and a tap read request the port in one cycle and the write or the tap read is granted
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+``make coverage`` has not yet completed on the whole list. Under Verilator the top-level testbench simulates about 55 us of simulated time a second, so the list, about 400 ms of simulated time at the top level, needs about two hours of CPU time, and the longest tests (``fill_settle``, ``ref_loss``, ``ts_wrap``) pass the 900 s limit of one test. A merge of the first eight error tests to finish (``commit_rate3``, ``discontinuity``, ``late_packet``, ``malformed``, ``missing_packet``, ``overrun``, ``registers``, ``timestamp_full``) gave 85.2 % of lines and 81.3 % of branches and hit 27 of the cover points. These figures describe those eight tests only. No line is excluded.

@@ -57,6 +57,8 @@ Beatrice-MCR is a synchronous audio networking listener block in SystemVerilog. 
 | `make elab` | elaboration check for latches, loops, undriven and multiply driven nets |
 | `make synth` | synthesis of the whole block for ASAP7 at the slow corner, with its report |
 | `make mutants` | the mutant rows marked for CI |
+| `make coverage` | every listed test under Verilator, line and branch coverage of the RTL against 90 %, and the verification plan's cover points |
+| `make test-verilator TEST=late_packet` | one test under Verilator |
 
 The resampler precision checks need NumPy and SciPy, which the CI script installs from PyPI.
 
@@ -84,12 +86,11 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 
 - Cell count: 50,583 standard cells outside the SRAM macros against fewer than 40,000 (`make synth`). Two rounds of area reduction brought it down from about 72,700. About 11,400 registers remain in per-stream state, pipelines and the four flop FIFOs. This is the best figure so far.
 - `make pnr` is not built: no place and route, no equivalence check of a routed netlist, no gate-level test and no start from unknown values.
-- Coverage and formal proofs are not built: no line or branch figures, no SymbiYosys proofs.
+- Formal proofs are not built: no SymbiYosys proofs.
+- `make coverage` has not completed on the whole list. The top-level testbench now builds under Verilator in 5 to 8 minutes on a heavily loaded machine, against more than 30 minutes before, but it simulates only about 55 us of simulated time a second there, so the list needs about two hours of CPU time against a budget of 10 minutes, and the longest tests pass the 900 s per-test limit. Eight error tests measured 85.2 % of lines and 81.3 % of branches, which says nothing yet about the whole list. No exclusion has been made.
 - Mutation testing: the rows of the scheduler and the time base are not in CI, because m06 and m15 survive with no test that kills them and m24 is equivalent by reasoning but not proved. The rows of the ingress, registers, codec ports, resampler and rate estimator are in CI.
-- The top-level testbench has not been run to completion in Verilator. It passes Verilator's lint, and the unit testbenches run there, but the C++ build of the top level took more than 30 minutes on this machine.
 - No test starts every flop from a random value in CI. The test runner can do it, but the codec ports' assertions have no reset disable and fire during reset in that mode.
 - The 20 ms lock target holds for 125 us packets. With 1 ms packets the lock count alone takes 16 ms at the lock count of 16.
-- In one Verilator run a late-by-index packet 62 ns after an accepted one was dropped but not counted. It has not been reproduced in the simulator, where `back_to_back_events` checks every pair of packet kinds 0 to 40 cycles apart.
 - Commit check: if a stream is refused at the enable commit and its old enabled partition overlaps a stream accepted earlier in the same commit, both stay active and their rings overlap.
 - A stream keeps one gap record, so a second gap closer than the ramp length shortens the ramp around the first.
 - A resampled stream gives a rate measurement only when floor(x) lands on the timestamped index. With a ratio above one, floor(x) can step over it, and that timestamp is popped unused.
