@@ -153,4 +153,4 @@ The cover points are concurrent ``cover property`` statements in ``bmcr_tb_cover
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` has not yet completed on the whole list. Under Verilator the top-level testbench simulates about 55 us of simulated time a second, so the list, about 400 ms of simulated time at the top level, needs about two hours of CPU time, and the longest tests (``fill_settle``, ``ref_loss``, ``ts_wrap``) pass the 900 s limit of one test. A merge of the first eight error tests to finish (``commit_rate3``, ``discontinuity``, ``late_packet``, ``malformed``, ``missing_packet``, ``overrun``, ``registers``, ``timestamp_full``) gave 85.2 % of lines and 81.3 % of branches and hit 27 of the cover points. These figures describe those eight tests only. No line is excluded.
+``make coverage`` has not yet completed on the whole list. Under Verilator the top-level testbench simulates about 55 us of simulated time a second, so the list, about 400 ms of simulated time at the top level, needs about two hours of CPU time, and the longest tests (``fill_settle``, ``ref_loss``, ``ts_wrap``) pass the 900 s limit of one test. A merge of the first eight error tests to finish (``commit_rate3``, ``discontinuity``, ``late_packet``, ``malformed``, ``missing_packet``, ``overrun``, ``registers``, ``timestamp_full``) gave 85.2 % of lines and 81.3 % of branches and hit 27 of 43 cover points, with the points of the four streams counted together. These figures describe those eight tests only. No line is excluded.
