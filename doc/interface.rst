@@ -181,7 +181,7 @@ If no ``wclk_i`` edge arrives, the bit count wraps after 512 bit clocks and fram
 
 A period starts at bit 0 after a wrap of the count, and at bit 0 after an edge that comes 256 bit clocks or more after the start of the period in play. An edge that comes earlier starts no period. Less than 24 bit clocks after the start it restarts the period in play, which is sent again from its first bit on the new alignment. From 24 bit clocks on it cuts the period in play short, and the frames after the edge carry zero until the next period starts. The periods of a word clock with periods of 512 bit clocks all start at edges.
 
-A sample is said to leave at the start of the frame that carries it. For the servo and rate loops this is the core's timestamp of the word-clock edge plus the frame's position times the nominal frame period. The loops steer every sample to leave at its due time plus ``CODEC_LATENCY``. To make the sound come out of the codec at the due time, software sets ``CODEC_LATENCY`` to minus the sum of the two bit clocks of fixed delay and the codec's own delay.
+A sample is said to leave at the start of the frame that carries it. For the servo and rate loops this is the core's timestamp of the word-clock edge plus the frame's position times the frame period, which the core takes as the measured word-clock period divided by the frames of a group. The loops steer every sample to leave at its due time plus ``CODEC_LATENCY``. To make the sound come out of the codec at the due time, software sets ``CODEC_LATENCY`` to minus the sum of the two bit clocks of fixed delay and the codec's own delay.
 
 Groups and silence
 ~~~~~~~~~~~~~~~~~~
