@@ -44,11 +44,22 @@ module bmcr_ingress_fifo #(
     end
   end
 
-  // storage
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      mem_q[write_q] <= data_i;
+  // storage, one clock gate per entry
+  for (genvar e = 0; e < Depth; e++) begin : g_entry
+    logic  entry_clk;
+    EntryT entry_q;
+
+    bmcr_clock_gate u_gate (
+        .clk_i   (clk_i),
+        .enable_i(push && (write_q == IndexW'(e))),
+        .clk_o   (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      entry_q <= data_i;
     end
+
+    assign mem_q[e] = entry_q;
   end
 
 `ifndef SYNTHESIS
