@@ -99,7 +99,7 @@ Per-stream state that moves into a register array is read at the start of a visi
      - 4,000
    * - ingress, with the beat FIFO and timestamp store
      - 8,101
-     - The ingress keeps one copy of the base, ring depth and channel count, for the packet in progress, and reads the rest from the active configuration. The per-stream index state (commit index and slot, first valid index, gap record) is written only from the packet's write index and header, with no incrementer or comparator per stream. The lead over the first valid index and the gap fill follow from the write index, every timestamp push goes through the store's RAM, and the queue counts follow from the pointers. ``make synth`` gives 6,107 cells with 1,562 registers, 307 over the budget. The 576 bits of per-stream state that ``pub_o`` publishes and the 256 bits of timestamp heads remain, and each such flop costs a hold multiplexer and an output inverter besides.
+     - The ingress keeps one copy of the base, ring depth and channel count, for the packet in progress, and reads the rest from the active configuration. The per-stream index state (commit index and slot, first valid index, gap record) is written only from the packet's write index and header, with no incrementer or comparator per stream. The lead over the first valid index and the gap fill follow from the write index, every timestamp push goes through the store's RAM, and the queue counts follow from the pointers. Each beat FIFO entry is written through a clock gate instead of a hold multiplexer per bit. With this ``make synth`` gives 5,736 cells with 1,562 registers, 136 over the budget. Gating the gap records as well gives 5,230 cells, but ``make synth`` then finds the core clock 21 ps short on a path inside the scheduler, so the gap records keep their multiplexers until the other units leave more slack.
      - 5,600
    * - scheduler
      - 9,873
@@ -229,6 +229,8 @@ The overrun test of frame n is ``n - tail >= D``. A packet cut by overrun commit
 The timestamp of an accepted packet is held until ``tlast``. If its first frame was committed, the entry ``{first_index[15:0], due[47:0]}`` is pushed into the stream's queue, or dropped if the queue holds 32 entries. The store is one ``bmcr_sp_ram`` of 128 x 64 bits with 32 entries per stream. The ingress keeps a copy of each queue's head in flops so that ``ts_head_o`` is always valid, and refills it from the RAM after a pop. Every push is written to the RAM, and an empty queue takes the entry as its head through the refill that follows. ``ts_pop_i`` removes the head, and it is never raised for an empty queue. The next head is shown within four cycles of a pop. A step, a restart and a resynchronization empty the queues they concern.
 
 A restart takes effect when no packet of the stream is in progress. The stream then has no data and ``pub_o[s].active`` is low. ``restart_i[s]`` pulses in the first cycle in which ``stream_ctl_i[s]`` shows the new configuration, and the active configuration changes at no other time. A restart that arrives in the cycle in which a packet of the stream is taken applies first, so that packet starts the stream under the new configuration.
+
+Each entry of the beat FIFO is written through its own clock gate (``bmcr_clock_gate``, section Wrappers) instead of a hold multiplexer per bit. The gate is enabled by a push to that entry, which is formed from ``tvalid``, flops and the write pointer. It settles within half a cycle because the input delay of ``tvalid`` is 30 % of the cycle. The per-stream index state keeps its load multiplexers. The enables of the commit index, commit slot and first valid index follow the write grant of the jitter-buffer port, which settles after half a cycle. The timestamp heads need no gate, because the multiplexer that shows a returning head also holds the copy.
 
 Time base
 ---------
