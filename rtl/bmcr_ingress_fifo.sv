@@ -51,6 +51,7 @@ module bmcr_ingress_fifo #(
 
     bmcr_clock_gate u_gate (
         .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
         .enable_i(push && (write_q == IndexW'(e))),
         .clk_o   (entry_clk)
     );
