@@ -93,3 +93,128 @@ Second review
      - major
      - ``wclk_i`` changes on the falling edge of ``bclk_i``, is captured once on the rising edge by one flop shared by all ports, and is constrained with minimum and maximum input delays against ``bclk_i``. Only the path into the core synchronizer is asynchronous.
      - synthesis timing report (``make synth``)
+
+Faults found in the built block
+-------------------------------
+
+These faults were found in the block as built, by review of its behaviour and by the tests. Each was first written as a directed test and run on the design that had the fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - F1
+     - Stream 1 plays on words 0 to 3,071. A commit moves stream 2 onto the same words and gives stream 1 a configuration that the check refuses. Stream 2 is accepted, stream 1 keeps its old partition, and both rings are live on the same words.
+     - critical
+     - A refused stream is stopped (its active enable goes low) and ``STATE.REFUSAL`` gives the reason. The enable commit checks the streams in order against those accepted before them, and ``COMMIT`` checks each named stream against every other stream's active configuration at its turn, so no two enabled partitions ever share a word.
+     - ``commit_overlap``, ``commit_overlap_orders``, ``commit_random``, ``commit_turns``, assertion ``a_partitions_apart``
+   * - F2
+     - The fill loop regulated the fill at its own update, about 46.4 samples for a target of 48, while ``FILL`` and the fill figure were read after packet commits, 47.9 to 48.9.
+     - major
+     - One definition: the commit index minus the read position, sampled in the frame that records a measurement. The record carries it, the fill loop uses exactly that sample and ``FILL`` shows it.
+     - ``unit_rate_fill_record``, ``unit_rate_fill_plus10``, ``unit_rate_fill_minus10``, ``fill_register``, ``fill_offset``
+   * - F3
+     - A second gap inside the first gap's ramp replaced the gap record, so the first gap's ramp was cut short and the level rose before the last gap.
+     - major
+     - A new gap merges into the recorded one while the playout has not passed the recorded end plus the ramp length.
+     - ``double_gap``
+   * - F4
+     - At a ratio above one floor(x) can step over a timestamped index, and that timestamp was popped unused.
+     - major
+     - A resampled stream records a timestamp in the first frame in which floor(x) reaches or passes its index, with the overshoot in 34 bits. A timestamp passed in a group that already holds a record is dropped, so every timestamp gives a measurement only while timestamps are more than one group apart.
+     - ``unit_rate_overshoot``, ``meas_count_plus1000``
+   * - F5
+     - An early word-clock edge lost a group, and the samples that followed left one group early until the servo realigned the reference.
+     - major
+     - The port starts a period only at a wrap of its count or at an edge 256 bit clocks or more after the last start. A nearer edge restarts or cuts the group in play, and the scheduler takes no measurement from a period of the wrong length.
+     - ``wclk_short``, ``wclk_long``, ``missed_group``, ``lost_group_skip``
+   * - F6
+     - With 1 ms packets the lock count of 16 measurements alone took 16 ms.
+     - major
+     - Lock is qualified over 125 us ticks. With the reset acquisition gains and one measurement per 1 ms the loop gain is too high to settle within 20 ms, so the target is still missed for 1 ms packets.
+     - ``unit_servo_lock_ticks``, ``lock_time_1ms``, ``lock_time_1ms_minus`` (both fail, listed as known issues)
+   * - F7
+     - The jitter-buffer port's load at full load was only measured in a scratch bench.
+     - minor
+     - The budget is stated in the unit specification and a testbench monitor counts busy cycles per word-clock period.
+     - ``full_load``
+   * - F8
+     - The time base pulsed ``edge_o`` after a core reset released with the word clock high, stamped the first rise after a reset up to half an increment late, and pulsed ``tick_o`` three cycles after the cycle that reaches the grid point.
+     - major
+     - Not fixed. Listed as known issues.
+     - ``unit_timebase_reset``, ``unit_timebase_random``, ``unit_timebase_tick`` (fail, listed as known issues), ``unit_timebase_reset_low``
+
+Review of the area plan
+-----------------------
+
+The plan to bring the block under 40,000 cells (unit specification, section Area plan) was reviewed against the requirements before the RTL changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A1
+     - Without snapshots a shadow write between a ``COMMIT`` and the copy lets an unchecked partition become active and overlap another stream.
+     - critical
+     - One work copy, loaded at the start of each stream's 12-cycle turn. The check and the copy use it, and the interface states which shadow writes a turn sees.
+     - ``commit_turns``, assertion ``a_partitions_apart``
+   * - A2
+     - A stream refused in the enable commit kept an old enabled partition that a stream accepted earlier in the same commit overlaps.
+     - critical
+     - A refused stream is stopped (fault F1).
+     - ``commit_overlap``, ``commit_overlap_orders``, ``commit_random``
+   * - A3
+     - Per-stream state written back at the end of a visit would lose a restart, resynchronization or realignment pulse that arrives during the visit.
+     - critical
+     - The playout was not moved onto one time-shared datapath, so no such write-back exists. The plan's paragraph on pending flags binds any later change.
+     - none needed for the built design
+   * - A4
+     - A rate estimator measurement read at its start and written back 280 cycles later would lose a time step that sets the first flag in between.
+     - major
+     - A step during a measurement is held as a pending flag and applied at the write-back.
+     - ``unit_rate_random``, which steps local time at random points against the model, and ``time_step``
+   * - A5
+     - The port configuration crossing as one word on one flag could be captured torn.
+     - major
+     - Only the enable crosses through a synchronizer. Rate and channel count are taken at the period start that enables the port, and the scheduler changes them only while the port is disabled, holding it disabled for two periods around a change.
+     - ``mixed_rates``, ``commit_random``
+   * - A6
+     - The named port changes could not reach the port budget, since the FIFO flops with their hold multiplexers dominate.
+     - major
+     - Each FIFO entry is written through a clock gate behind the ``bmcr_clock_gate`` wrapper. The four ports went from 7,720 to about 3,900 cells.
+     - ``make synth``
+   * - A7
+     - The top-level budget was below the floor set by the flops that leave their units.
+     - major
+     - Accepted as a budget risk. The top level holds about 3,700 cells.
+     - ``make synth``
+   * - A8
+     - A time-shared playout visit with no bound could starve other ports at 96 and 192 kHz.
+     - major
+     - Not applicable to the built design, which keeps one playout controller per stream.
+     - none needed for the built design
+   * - A9
+     - A pending counter increment served after a clear of the same counter would count an event that came before the clear.
+     - minor
+     - A clear drops the pending increments of earlier events and keeps one from its own cycle.
+     - ``registers``, ``back_to_back_events``
+   * - A10
+     - The port budget paragraph counted 64 resampled outputs and 64 bypass reads at once and claimed a bound that a burst can break.
+     - minor
+     - The paragraph gives 3,152 busy cycles at steady full load, 4,224 as the mean bound, and the per-job bound of 128 issue cycles.
+     - ``full_load``
+   * - A11
+     - The budget table's totals did not add up.
+     - minor
+     - Corrected.
+     - none needed
