@@ -297,9 +297,9 @@ Formal proofs
      - ingress with its beat FIFO and timestamp store (store contents free)
      - every data and zero-fill write lies inside the ring of its packet, copied from the stream's active configuration
      - accepted partitions only, a configuration changes only with its restart pulse, beats hold until taken
-     - bounded, 16 cycles
+     - bounded, 26 steps of half a cycle (13 core cycles), because the beat FIFO's clock gates sample their enables on the falling edge
 
-The bounds are short because the tools slow down sharply with depth on these units. Within 40 cycles the rate estimator takes a stream's first measurement and reaches its trim and theta clamps (a cover run reaches theta at its limit in cycle 38), but the ratio integrator is first written by the second measurement, beyond the bound, so its clamp is checked only by the simulation assertions. The ingress bound covers the first packet's writes (a cover run reaches the first data write in cycle 11). The address of each resampler tap (ring base plus the slot, wrapping at the depth) is checked in the simulator only, because the proof of it did not finish. Each proof was seen to fail on a fault planted in a copy of its unit (a FIFO that claims one more free entry, a read from the wrong entry, a synchronizer latency bound of one edge, a job that ends one tap early, a servo without its clamp, a rate estimator whose trim clamp never acts, ring slots that do not wrap). A rate estimator without its integrator clamp passes the bounded proof, because the bound does not reach that clamp.
+The bounds are short because the tools slow down sharply with depth on these units. Within 40 cycles the rate estimator takes a stream's first measurement and reaches its trim and theta clamps (a cover run reaches theta at its limit in cycle 38), but the ratio integrator is first written by the second measurement, beyond the bound, so its clamp is checked only by the simulation assertions. The ingress bound covers the first packet's first writes (a cover run reaches the first data write at step 21). The address of each resampler tap (ring base plus the slot, wrapping at the depth) is checked in the simulator only, because the proof of it did not finish. Each proof was seen to fail on a fault planted in a copy of its unit (a FIFO that claims one more free entry, a read from the wrong entry, a synchronizer latency bound of one edge, a job that ends one tap early, a servo without its clamp, a rate estimator whose trim clamp never acts, ring slots that do not wrap). A rate estimator without its integrator clamp passes the bounded proof, because the bound does not reach that clamp.
 
 Mutation testing
 ----------------
