@@ -153,4 +153,22 @@ The cover points are concurrent ``cover property`` statements in ``bmcr_tb_cover
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` has not yet completed on the whole list. Under Verilator the top-level testbench simulates about 55 us of simulated time a second, so the list, about 400 ms of simulated time at the top level, needs about two hours of CPU time, and the longest tests (``fill_settle``, ``ref_loss``, ``ts_wrap``) pass the 900 s limit of one test. A merge of the first eight error tests to finish (``commit_rate3``, ``discontinuity``, ``late_packet``, ``malformed``, ``missing_packet``, ``overrun``, ``registers``, ``timestamp_full``) gave 85.2 % of lines and 81.3 % of branches and hit 27 of 43 cover points, with the points of the four streams counted together. These figures describe those eight tests only. No line is excluded.
+``make coverage`` has not yet completed the whole list in one run within its time limit. The figures below were measured with the models and the report script of ``make coverage`` on seed 1, running the tests in batches and merging their data with ``verilator_coverage``. They cover 73 of the 75 tests, all of which passed under Verilator. ``departure`` and ``fill_settle`` were not run under Verilator. The cover points were counted in a build in which each packet-kind point still summed the four streams, so the per-stream points have not been counted yet. No line is excluded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - result
+   * - lines of ``rtl/``
+     - 90 %
+     - 98.3 % (2,407 of 2,449)
+   * - branches of ``rtl/``
+     - 90 %
+     - 97.4 % (1,718 of 1,764)
+   * - cover points, packet kinds summed over the streams
+     - every point hit
+     - 43 of 43
+
+The top-level testbench simulates 55 to 160 us of simulated time a second under Verilator, depending on the load of the machine. The list holds about 400 ms of top-level simulated time, so a run takes 40 minutes to two hours of CPU time, and ``fill_settle`` alone needs 6 to 16 minutes, which is over the 10 minutes that the coverage run is allowed.
