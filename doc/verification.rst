@@ -153,7 +153,7 @@ The cover points are concurrent ``cover property`` statements in ``bmcr_tb_cover
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` has not yet completed the whole list in one run within its time limit. The figures below were measured with the models and the report script of ``make coverage`` on seed 1, running the tests in batches and merging their data with ``verilator_coverage``. They cover 73 of the 75 tests, all of which passed under Verilator. ``departure`` and ``fill_settle`` were not run under Verilator. The cover points were counted in a build in which each packet-kind point still summed the four streams, so the per-stream points have not been counted yet. No line is excluded.
+``make coverage`` has not yet completed the whole list in one run within its time limit. The figures below were measured with the models and the report script of ``make coverage`` on seed 1, running the tests in batches and merging their data with ``verilator_coverage``. All 75 tests passed under Verilator. The figures merge the data of 74 of them, because the data of ``departure`` was lost to a second run of it. The cover points were counted in a build in which each packet-kind point still summed the four streams, so the per-stream points have not been counted yet. No line is excluded.
 
 .. list-table::
    :header-rows: 1
@@ -171,4 +171,4 @@ Coverage results
      - every point hit
      - 43 of 43
 
-The top-level testbench simulates 55 to 160 us of simulated time a second under Verilator, depending on the load of the machine. The list holds about 400 ms of top-level simulated time, so a run takes 40 minutes to two hours of CPU time, and ``fill_settle`` alone needs 6 to 16 minutes, which is over the 10 minutes that the coverage run is allowed.
+The top-level testbench simulates 55 to 160 us of simulated time a second under Verilator, depending on the load of the machine. The list holds about 400 ms of top-level simulated time, so a run takes 40 minutes to two hours of CPU time, and ``fill_settle`` alone needs 6 to 16 minutes, which is over the 10 minutes that the coverage run is allowed. A profile of ``ref_bypass`` puts about 30 % of that time in Verilator's run-time lookups of assertion control, made once for every evaluation of a concurrent assertion.
