@@ -29,8 +29,9 @@ module bmcr_async_fifo_formal #(
   logic             push_q = 1'b0;
   logic [Width-1:0] wdata_q = '0;
 
+  // a push is passed on only while the entry it takes is free, counting the one in flight
   always_ff @(posedge wclk_i) begin
-    push_q  <= push_i;
+    push_q  <= push_i && (space_o > CountW'(push_q));
     wdata_q <= wdata_i;
   end
 
