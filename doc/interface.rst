@@ -177,9 +177,7 @@ Let r0 be the first rising edge of ``bclk_i`` at which ``wclk_i`` is captured hi
 
 ``tdm_fsync_o`` is high for the first bit of every frame and low otherwise. Slot j takes bits 32 j to 32 j + 31 of the frame. Its first 24 bits are the sample, most significant bit first, and its last 8 bits are zero. A codec samples both outputs on the rising edge of ``bclk_i``.
 
-If no ``wclk_i`` edge arrives, the bit count wraps after 512 bit clocks and frames continue on the old alignment. Every ``wclk_i`` edge realigns the count, and bit 0 follows it with the fixed delay above.
-
-A period starts at bit 0 after a wrap of the count, and at bit 0 after an edge that comes 256 bit clocks or more after the start of the period in play. An edge that comes earlier starts no period. Less than 24 bit clocks after the start it restarts the period in play, which is sent again from its first bit on the new alignment. From 24 bit clocks on it cuts the period in play short, and the frames after the edge carry zero until the next period starts. The periods of a word clock with periods of 512 bit clocks all start at edges.
+If no ``wclk_i`` edge arrives, the bit count wraps after 512 bit clocks, a period starts at its bit 0 and frames continue on the old alignment. A ``wclk_i`` edge realigns the count, and bit 0 follows it with the fixed delay above. What an edge does is set by P, the time in bit clocks from the previous edge to this one. After a wrap of the count, P is counted from two bit clocks before the bit 0 that the wrap sent, as if an edge had come there. The rule is given in the table of Groups and silence. The periods of a word clock with periods of 512 bit clocks all start at edges.
 
 A sample is said to leave at the start of the frame that carries it. For the servo and rate loops this is the core's timestamp of the word-clock edge plus the frame's position times the nominal frame period. The loops steer every sample to leave at its due time plus ``CODEC_LATENCY``. To make the sound come out of the codec at the due time, software sets ``CODEC_LATENCY`` to minus the sum of the two bit clocks of fixed delay and the codec's own delay.
 
@@ -188,26 +186,28 @@ Groups and silence
 
 The frames of one word-clock period form a group. A port plays a group only if the whole group's first sample was ready at the start of the period. Otherwise the port plays the whole period as zero and the group is lost. A sample that is not ready at its own slot plays as zero and the rest of that group plays as zero, and so do the samples of a group whose period is cut short before they are sent. All three cases set the stream's ``PORT_UNDERRUN`` event, and a lost group also sets ``GROUP_MISSED``, while the stream plays. A cut that leaves none of the group's samples unsent sets no event. A lost group is skipped by the playout, so the samples that follow it still leave on their own schedule.
 
-Each group is produced for one period start and plays there or not at all, so a period of the wrong length moves the groups that follow it by no more than half a period, the reference and resampled streams alike:
+A port reports every period start, and no other edge, to the core. Each group is produced for one period start and plays there or not at all, so a period of the wrong length moves the groups that follow it by no more than half a period, the reference and resampled streams alike:
 
 .. list-table::
    :header-rows: 1
 
-   * - period before the edge, in bit clocks
+   * - P, in bit clocks
      - at the edge
      - the groups after it
-   * - 256 to 511
-     - the next group starts if its first sample is ready, otherwise it is lost. A group that still has samples to send is cut short, and the next group is then lost.
-     - leave 512 minus the period early
+   * - 256 to 512
+     - a period starts at bit 0. Its group plays if its first sample is ready, otherwise it is lost. A group that still has samples to send is cut short, and the group of the new period is then lost.
+     - leave 512 minus P early
    * - 24 to 255
-     - the group in play is cut short and no group starts
-     - leave the period late, one period after the edge
-   * - less than 24
-     - the group in play restarts on the new alignment
-     - leave the period late
-   * - over 512
-     - the count has wrapped at 512 and started the next group. The edge then comes the period minus 512 after that start and acts as above.
-     - as above, for the period minus 512
+     - no period starts. The group in play is cut short and its frames after the edge carry zero until the next period starts.
+     - leave P late, one period after the edge
+   * - 3 to 23, or 1 and 2 after an edge
+     - no period starts. The period in play restarts and is sent again from its first bit on the new alignment.
+     - leave P late
+   * - 1 and 2 after a wrap
+     - no period starts and bit 0 is not sent again. The count runs on, and the last bit of the period in play is held for P more bit clocks, so the next period starts on the new alignment and every frame sync stays one bit long.
+     - leave P late
+
+An edge that comes 513 to 1024 bit clocks after the previous one finds that the count has wrapped and started a period, and it acts by the table with P reduced by 512. A late edge of one or two bit clocks therefore leaves the group in play unchanged.
 
 The shift stays until the servo has moved the word clock back, and the loops see it as a phase error.
 
@@ -219,7 +219,7 @@ Synthesizer frequency word
 Registers
 ---------
 
-The register file is reached over APB4. Register accesses take no wait states: ``pready`` is high in the access phase. Coefficient data accesses wait with ``pready`` low for a free cycle of the coefficient memory. An access to an address that holds no register, or a write to a read-only register, completes with ``pslverr`` high, returns zero and changes nothing. ``pprot`` is ignored. On a write, byte lanes whose ``pstrb`` bit is low are left unchanged.
+The register file is reached over APB4. Register accesses take no wait states: ``pready`` is high in the access phase. The one exception is a transfer whose setup phase was lost to a core reset (see Requests that meet). Coefficient data accesses wait with ``pready`` low for a free cycle of the coefficient memory. An access to an address that holds no register, or a write to a read-only register, completes with ``pslverr`` high, returns zero and changes nothing. ``pprot`` is ignored. On a write, byte lanes whose ``pstrb`` bit is low are left unchanged.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -472,6 +472,8 @@ Requests that meet
 
    * - requests
      - outcome
+   * - a core reset falls between the setup and the access phase of an APB transfer
+     - the transfer is captured in the first cycle of its access phase after the reset, with ``pready`` low in that cycle. It completes in the next cycle, exactly once, so a write lands and a read returns the register.
    * - hardware sets a W1C bit in the cycle that a write clears it
      - the bit stays set
    * - a counter's event and a write that clears that counter

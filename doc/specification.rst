@@ -372,7 +372,7 @@ Ports
 Groups
 ~~~~~~
 
-A port's group holds F = R / 48 kHz frames of C samples in slot order. Its first entry has ``group_start`` set and every entry carries the group's 2-bit tag. A port reports every word-clock edge once it is enabled and live, with the tag t that it started or missed. On each report the scheduler produces the group with tag t + 1 for that port. If group t is still being produced when a missed report for t arrives, its remaining frames are skipped (the read position moves on without producing them) and group t + 1 is started. Entries of a skipped group that are already in the FIFO are discarded by the port.
+A port's group holds F = R / 48 kHz frames of C samples in slot order. Its first entry has ``group_start`` set and every entry carries the group's 2-bit tag. A port reports every period start once it is enabled and live, with the tag t that it started or missed. On each report the scheduler produces the group with tag t + 1 for that port. If group t is still being produced when a missed report for t arrives, its remaining frames are skipped (the read position moves on without producing them) and group t + 1 is started. Entries of a skipped group that are already in the FIFO are discarded by the port.
 
 The scheduler writes an entry only when the port FIFO has room for it, counting entries whose results are still in flight. Ports are served round robin, one entry a cycle at most. A port's entries reach its FIFO in order, so a port never has bypass reads and resampler jobs in flight at once.
 
@@ -629,7 +629,7 @@ The estimator finishes a measurement within 300 cycles, waits for the product jo
 Codec port and framer
 ---------------------
 
-``bmcr_tdm_framer`` captures ``wclk_i`` on the rising edge of ``bclk_i``, detects its rising edge and keeps the 9-bit bit count of the period, which restarts at every edge and wraps after 512. It decodes the count once for the four ports: the bit within the slot, the first bit of every slot after slot 0, and for each rate the slot index, the first bit of a frame and whether the frame is the last of the period. With L the count of the period in play plus one, it pulses ``period_start_o`` at bit 0 after a wrap and after an edge with L of 256 or more, and ``period_cut_o`` at bit 0 after an edge with L from 24 to 255. An edge with L below 24 gives neither pulse. Each ``bmcr_codec_port`` picks the decode of its own rate and launches ``tdm_fsync_o`` and ``tdm_sdata_o`` from flops on the falling edge of ``bclk_i``.
+``bmcr_tdm_framer`` captures ``wclk_i`` on the rising edge of ``bclk_i``, detects its rising edge and keeps the 9-bit bit count of the period, which restarts at every edge and wraps after 512. It decodes the count once for the four ports: the bit within the slot, the first bit of every slot after slot 0, and for each rate the slot index, the first bit of a frame and whether the frame is the last of the period. With L the count of the period in play plus one, which equals P of the interface, it pulses ``period_start_o`` at bit 0 after a wrap and after an edge with L of 256 or more, and ``period_cut_o`` at bit 0 after an edge with L from 24 to 255. An edge with L below 24 gives neither pulse and restarts the count, except a late edge. A late edge comes with L of 1 or 2 in a period that a wrap started. It leaves the count running and is stored as L, and at the next count of 511 the count is held for L more bit clocks before it wraps or the next edge restarts it. The held bits are the zero padding of the last slot, so no frame sync and no sample bit moves. Each ``bmcr_codec_port`` picks the decode of its own rate and launches ``tdm_fsync_o`` and ``tdm_sdata_o`` from flops on the falling edge of ``bclk_i``.
 
 .. list-table::
    :header-rows: 1
@@ -709,7 +709,7 @@ Registers
 
 The register file keeps one shadow and one active copy of each stream configuration. An access is decoded in its setup phase, which also decides ``pslverr``, and the addressed word is selected from the captured address in the access phase, so every register access completes in its first access cycle.
 
-Register bits hold their value through clock gates instead of a load multiplexer per bit. They use the clock-gate wrapper ``bmcr_clock_gate`` (section Wrappers), which passes the clock only while the enable sampled on the falling edge is high, so the gated clock cannot glitch and the bits take their data on the next rising edge. Each byte lane of a register word (``bmcr_regs_word``), each counter, each active copy and the work copy has its own gate. The enables come from rising-edge flops and settle within half a cycle. A register write is therefore taken from the transfer captured in the setup phase, which relies on the APB master keeping ``psel`` and ``penable`` high in the access phase, as the protocol requires and an assertion checks.
+Register bits hold their value through clock gates instead of a load multiplexer per bit. They use the clock-gate wrapper ``bmcr_clock_gate`` (section Wrappers), which passes the clock only while the enable sampled on the falling edge is high, so the gated clock cannot glitch and the bits take their data on the next rising edge. Each byte lane of a register word (``bmcr_regs_word``), each counter, each active copy and the work copy has its own gate. The enables come from rising-edge flops and settle within half a cycle. A register write is therefore taken from the transfer captured in the setup phase, which relies on the APB master keeping ``psel`` and ``penable`` high in the access phase, as the protocol requires and an assertion checks. A transfer is captured in any cycle in which ``psel`` is high and no transfer is held. Normally that is the setup phase. An access phase whose setup phase was cleared by a core reset is captured in its first cycle with ``pready`` low, and completes in the next cycle.
 
 The partition check runs in a sequencer with one work copy of a stream configuration, one accumulator and one pair of comparators. A turn takes 12 cycles: the work copy is loaded from the shadow, base + C x D is formed in six cycles by doubling and adding over the five bits of C, the partition is compared with each other stream's active partition in four cycles, and the last cycle writes the active copy from the work copy or clears the active enable. The end of every accepted partition is kept next to its active configuration for the overlap tests. A stream that the enable commit has not checked yet takes no part in them. A refusal keeps the other active fields, records the reason for ``STATE.REFUSAL`` and pulses ``restart_o`` as an accepted commit does, so the ingress and the scheduler take the disabled configuration at their next boundary. An assertion at the end of ``bmcr_regs_commit`` checks that no two enabled active partitions share a word, leaving out streams that still wait for their turn in the enable commit.
 

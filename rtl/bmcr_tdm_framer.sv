@@ -21,6 +21,9 @@ module bmcr_tdm_framer
 
   localparam logic [BitCountW-1:0] RestartEnd = BitCountW'(SampleW - 1);
   localparam logic [BitCountW-1:0] StartFirst = BitCountW'(PeriodBits / 2 - 1);
+  localparam logic [BitCountW-1:0] CountLast = BitCountW'(PeriodBits - 1);
+  localparam int unsigned LateMax = 2;
+  localparam int unsigned LateW = $clog2(LateMax + 1);
 
   logic                 wclk_q;
   logic                 wclk_last_q;
@@ -29,6 +32,11 @@ module bmcr_tdm_framer
   logic [BitCountW-1:0] count_d;
   logic                 start_q;
   logic                 cut_q;
+  logic                 wrapped_q;
+  logic                 late_edge;
+  logic                 extend;
+  logic [    LateW-1:0] late_q;
+  logic [    LateW-1:0] late_d;
 
   // word clock capture
   // both flops reset high so that a word clock that is already high when the
@@ -49,17 +57,45 @@ module bmcr_tdm_framer
   // an edge less than half a period after the last one starts no group: while
   // the first sample is still being sent it only restarts the period, later it
   // cuts the group short
-  assign count_d   = wclk_rise ? '0 : count_q + 1'b1;
+  //
+  // an edge up to two bit clocks after a wrap of the count is a late edge. It
+  // leaves the count running, so bit 0 is not sent twice, and the last bit of
+  // the period is held that many bit clocks longer to take up the new alignment.
+  assign late_edge = wclk_rise && wrapped_q && (count_q < BitCountW'(LateMax));
+  assign extend = !wclk_rise && (count_q == CountLast) && (late_q != '0);
+
+  always_comb begin
+    late_d = late_q;
+    if (late_edge) begin
+      late_d = LateW'(count_q + 1'b1);
+    end else if (wclk_rise) begin
+      late_d = '0;
+    end else if (extend) begin
+      late_d = late_q - 1'b1;
+    end
+
+    if (wclk_rise && !late_edge) begin
+      count_d = '0;
+    end else if (extend) begin
+      count_d = count_q;
+    end else begin
+      count_d = count_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
-      start_q <= 1'b0;
-      cut_q   <= 1'b0;
+      count_q   <= '0;
+      start_q   <= 1'b0;
+      cut_q     <= 1'b0;
+      wrapped_q <= 1'b0;
+      late_q    <= '0;
     end else begin
-      count_q <= count_d;
-      start_q <= (count_d == '0) && (count_q >= StartFirst);
-      cut_q   <= wclk_rise && (count_q >= RestartEnd) && (count_q < StartFirst);
+      count_q   <= count_d;
+      start_q   <= (count_d == '0) && (count_q >= StartFirst);
+      cut_q     <= wclk_rise && !late_edge && (count_q >= RestartEnd) && (count_q < StartFirst);
+      wrapped_q <= !wclk_rise && (count_q == CountLast || wrapped_q);
+      late_q    <= late_d;
     end
   end
 
@@ -104,7 +140,14 @@ module bmcr_tdm_framer
   // verilog_format: off
   a_count_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      count_q == '0 || count_q == $past(count_q) + 1'b1);
+      count_q == '0 || count_q == $past(count_q) + 1'b1 || count_q == CountLast);
+
+  a_late_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late_q <= LateW'(LateMax));
+
+  a_hold_while_late :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_q == CountLast && $past(count_q) == CountLast |-> $past(late_q) != '0);
   // verilog_format: on
 `endif
 
