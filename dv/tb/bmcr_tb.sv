@@ -1205,6 +1205,7 @@ module bmcr_tb;
   `include "dv/tests/bmcr_tests_timing.svh"
   `include "dv/tests/bmcr_tests_mutants.svh"
   `include "dv/tests/bmcr_tests_review.svh"
+  `include "dv/tests/bmcr_tests_fixes.svh"
   `include "dv/tests/bmcr_tests_loops.svh"
 
   task automatic run_test(string name);
@@ -1222,6 +1223,7 @@ module bmcr_tb;
     if (!found) tests_timing_run(name, found);
     if (!found) tests_mutants_run(name, found);
     if (!found) tests_review_run(name, found);
+    if (!found) tests_fixes_run(name, found);
     if (!found) tests_loops_run(name, found);
     if (!found) $fatal(1, "unknown test %s", name);
   endtask
