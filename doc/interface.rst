@@ -179,7 +179,7 @@ Let r0 be the first rising edge of ``bclk_i`` at which ``wclk_i`` is captured hi
 
 If no ``wclk_i`` edge arrives, the bit count wraps after 512 bit clocks, a period starts at its bit 0 and frames continue on the old alignment. A ``wclk_i`` edge realigns the count, and bit 0 follows it with the fixed delay above. What an edge does is set by P, the time in bit clocks from the previous edge to this one. After a wrap of the count, P is counted from two bit clocks before the bit 0 that the wrap sent, as if an edge had come there. The rule is given in the table of Groups and silence. The periods of a word clock with periods of 512 bit clocks all start at edges.
 
-A sample is said to leave at the start of the frame that carries it. For the servo and rate loops this is the core's timestamp of the word-clock edge plus the frame's position times the nominal frame period. The loops steer every sample to leave at its due time plus ``CODEC_LATENCY``. To make the sound come out of the codec at the due time, software sets ``CODEC_LATENCY`` to minus the sum of the two bit clocks of fixed delay and the codec's own delay.
+A sample is said to leave at the start of the frame that carries it. For the servo and rate loops this is the core's timestamp of the word-clock edge plus the frame's position times the frame period, which the core takes as the measured word-clock period divided by the frames of a group. The loops steer every sample to leave at its due time plus ``CODEC_LATENCY``. To make the sound come out of the codec at the due time, software sets ``CODEC_LATENCY`` to minus the sum of the two bit clocks of fixed delay and the codec's own delay.
 
 Groups and silence
 ~~~~~~~~~~~~~~~~~~
@@ -286,7 +286,7 @@ Global registers
    * - 0x050
      - ``LOCK_COUNT``
      - RW
-     - [7:0] run length of errors for lock and unlock
+     - [7:0] run length for lock and unlock: 125 us ticks of the servo, measurements of the rate estimator
    * - 0x054
      - ``HOLDOVER_TICKS``
      - RW
@@ -421,7 +421,7 @@ Stream s has its registers at 0x100 + 0x40 s.
      - W1C
      - [0] ``LATE``, [1] ``MISSING``, [2] ``DISCONT``, [3] ``MALFORMED``, [4] ``OVERRUN``, [5] ``UNDERRUN``, [6] ``PORT_UNDERRUN``, [7] ``GROUP_MISSED``, [8] ``LOCK_CHANGE``, [9] ``COMMIT_ERROR``
 
-Reads of a shadow register return the shadow. The counters are 32 bits, stop at their maximum, and are cleared by a write of any value, which completes without ``pslverr``. A counter shows an event at most 24 cycles after the event. ``FILL`` is the commit index minus the playout read position. ``RATIO``, ``PHASE_ERROR`` and ``LOCK`` read zero while the stream is not resampled.
+Reads of a shadow register return the shadow. The counters are 32 bits, stop at their maximum, and are cleared by a write of any value, which completes without ``pslverr``. A counter shows an event at most 24 cycles after the event. ``FILL`` is the stream's fill, the commit index minus the read position (the read index of the reference, the fractional read position of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in every frame that records a timestamp measurement of the stream and holds the latest sample. It reads zero while the stream is not playing. ``RATIO``, ``PHASE_ERROR`` and ``LOCK`` read zero while the stream is not resampled.
 
 Commit
 ~~~~~~

@@ -103,7 +103,7 @@ Per-stream state that moves into a register array is read at the start of a visi
      - 5,600
    * - scheduler
      - 9,873
-     - One playout datapath visits the four streams in turn, with each stream's state (read position, mute shift, group counters, record) in a register array that is read and written once per visit. A visit issues a bounded number of entries and ends at the first entry without FIFO room or a free resampler, so every port is revisited within a stated bound at every rate.
+     - One playout datapath visits the four streams in turn, with each stream's state (read position, mute shift, group counters, record) in a register array that is read and written once per visit. A frame has 8,000 cycles, so the visits leave the production rate unchanged. Not reached: ``make synth`` gives 10,262 cells with 2,172 registers, the fill and the wider overshoot of the measurement records, the latched partition and the measurement checks of edge and period included. The shared frame preparation now also forms the fill and the look-ahead, and duplicate registers are gone, but the four playout controllers remain. They hold 397 registers each (read position, record, descriptor, tail and horizon), and a register with its load multiplexer and output inverter costs about 2.3 cells, so those registers take about 3,600 cells before any logic. Sharing the datapath alone does not reach the budget.
      - 6,000
    * - codec ports, four
      - 7,720
@@ -111,7 +111,7 @@ Per-stream state that moves into a register array is read at the start of a visi
      - 6,000
    * - rate estimator
      - 6,218
-     - Per-stream loop state in one register array, read and written once per measurement, and every width cut to what the loop arithmetic needs.
+     - Per-stream loop state in one register array, read and written once per measurement, and every width cut to what the loop arithmetic needs. Three measurement slots instead of four, U and O kept modulo 2^48, the frame period taken when a measurement starts, and a carry-select adder for timing. ``make synth`` gave 5,478 cells with 1,269 registers, over the budget, because the loop state of the four streams alone holds 828 flops, about 2,500 cells with their enables and output inverters.
      - 4,400
    * - resampler
      - 3,424
@@ -119,11 +119,11 @@ Per-stream state that moves into a register array is read at the start of a visi
      - 3,450
    * - servo
      - 2,181
-     - lock qualified over elapsed ticks
+     - Lock qualified over elapsed ticks, and the adder and comparator selects registered with a carry-select adder for timing. ``make synth`` gave 2,291 cells with 413 registers.
      - 2,300
    * - time base
      - 2,104
-     - widths of the stored edge and tick times cut to what their comparisons need
+     - Widths of the stored edge and tick times cut to what their comparisons need: the tick grid modulo 2^36 units, the upper halves of local time compared as they arrive, and no copy of the latency or of the step window. ``make synth`` gave 1,704 cells with 575 registers.
      - 1,900
    * - framer and reset synchronizers
      - 44
@@ -273,7 +273,7 @@ The increment is the last advance of local time that was not a step. An advance 
 
 A rising edge of the synchronized word clock is timestamped with the registered local time of the cycle in which the edge is detected, minus the mean latency from the pin to that cycle. The latency is L + 1/2 increments, where L is the number of whole cycles between the synchronizer's first flop and the detection cycle, and it is formed by shifts and adds of the increment.
 
-The tick grid is anchored at the first local time after reset or after a step, and ``tick_o`` pulses in the first cycle whose local time has reached the next grid point, which then moves on by 125,000 ns.
+The tick grid is anchored at the first local time after reset or after a step, and ``tick_o`` pulses in the first cycle whose local time has reached the next grid point, which then moves on by 125,000 ns. Because the next grid point never lies more than about one tick from local time, the grid and the samples it is compared with are kept modulo 2^36 of the time unit (about 1.05 ms), and the comparison is made on the sign of their 36-bit difference.
 
 Scheduler
 ---------
@@ -372,7 +372,7 @@ Ports
 Groups
 ~~~~~~
 
-A port's group holds F = R / 48 kHz frames of C samples in slot order. Its first entry has ``group_start`` set and every entry carries the group's 2-bit tag. A port reports every period start once it is enabled and live, with the tag t that it started or missed. On each report the scheduler produces the group with tag t + 1 for that port. If group t is still being produced when a missed report for t arrives, its remaining frames are skipped (the read position moves on without producing them) and group t + 1 is started. Entries of a skipped group that are already in the FIFO are discarded by the port.
+A port's group holds F = R / 48 kHz frames of C samples in slot order. Its first entry has ``group_start`` set and every entry carries the group's 2-bit tag. A port reports every period start (see Codec port and framer) once it is enabled and live, with the tag t that it started or missed. On each report the scheduler produces the group with tag t + 1 for that port. If group t is still being produced when a missed report for t arrives, its remaining frames are skipped (the read position moves on without producing them) and group t + 1 is started. Entries of a skipped group that are already in the FIFO are discarded by the port.
 
 The scheduler writes an entry only when the port FIFO has room for it, counting entries whose results are still in flight. Ports are served round robin, one entry a cycle at most. A port's entries reach its FIFO in order, so a port never has bypass reads and resampler jobs in flight at once.
 
@@ -404,6 +404,8 @@ Each stream is in one of the states of ``bmcr_stream_state_e``:
    * - muted
      - reserved for holdover
      - zero groups
+
+The playout takes a stream's partition (base and D) when the stream is enabled and when it takes a restart, both between groups, and keeps it until the next of these. The ingress takes a new partition at its own packet boundary, so a frame reads the ring only while its stream plays and ``pub_i[s].active`` is high. Otherwise the frame plays zero.
 
 The reference stream is ``global_ctl_i.ref_select``. Its read index i advances by one per frame. Sample i of channel c is read from the ring when ``first_valid <= i < commit_index``. It is zero without a flag below the first valid index, and zero with ``UNDERRUN`` at or above the commit index.
 
@@ -441,12 +443,25 @@ Measurement records
 
 While the reference plays, a produced frame whose read index equals the queue head's index records the due time and the frame's position f in its group, and pops the head. Heads that the read index has passed are popped unused. When the port reports the start of that group, ``ref_meas_o`` carries the departure ``E + f * P / F`` and the due time, with ``overshoot`` zero. A group that was missed gives no record.
 
-For a resampled stream, the frame in which floor(x) first reaches or passes the head's index records the due time, f and the overshoot, which is x minus that index with 32 fraction bits, and pops the head. Its report gives ``rate_meas_o`` in the same way.
+For a resampled stream, the frame in which floor(x) first reaches or passes the head's index records the due time, f and the overshoot, and pops the head. The overshoot is x minus the index, unsigned with 2 integer and 32 fraction bits. A head seen in the frame that passes it has an overshoot below the ratio, and no record has one of two samples or more. Its report gives ``rate_meas_o`` in the same way.
 
-Status
-~~~~~~
+A stream holds one record per group, and the rate estimator takes one measurement per word-clock period. While the stream's timestamps lie more than one group apart, floor(x) passes at most one head per group, so every timestamp that reaches the head of the queue while the stream plays gives exactly one measurement. These heads are popped unused:
 
-``status_o[s].fill`` is the commit index minus the read position in samples with 16 fraction bits. ``status_o[s].ratio`` is ``ratio_i[s]``.
+* a head passed in a group that already has its record, which happens when the timestamps lie one group apart or closer and the ratio is above one,
+* heads whose index lies below floor(x) at the start of the stream (``commit_index - fill_target``, or i when the old reference goes on in place), since the read position passed them before the stream played,
+* a head that floor(x) has passed by two samples or more, which follows skipped frames or a queue that fell behind,
+* heads passed while the stream ramps down for a change of reference.
+
+The queue is popped at most once per frame, so timestamps one frame apart or closer are not all seen.
+
+A report gives a measurement, and an aligning frame a verdict, only if a word-clock edge was timestamped fewer than 256 core cycles before the report and ``period_i`` lies within 1/256 of the nominal 20,833.33 ns (1,365,333,333 in units of 2^-16 ns). A report that follows its edge by more, such as a start at the wrap of the bit count, or a period ended by a moved edge, drops the record, so a single odd period leaves the loops alone and a lasting shift reaches them from the next period on.
+
+Fill
+~~~~
+
+The fill of a stream is ``commit_index * 2^16 - floor(n * 2^16)`` for the read position n (i of the reference, x of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in every frame that records a measurement, from the commit index as the frame is prepared and the read position of that frame before its advance. The record carries the sample to ``ref_meas_o.fill`` or ``rate_meas_o.fill``, and the rate estimator's fill loop uses ``rate_meas_o.fill``.
+
+``status_o[s].fill`` holds the latest sample of stream s and is zero while the stream is not playing. ``status_o[s].ratio`` is ``ratio_i[s]``.
 
 Resampler
 ---------
@@ -561,16 +576,18 @@ Media clock servo
      - levels, pulse, 32 bits signed
      - status
 
-All values are two's complement. The servo keeps the integrator I and the output Y, both in units of 2^-32 and bounded by L = ``FREQ_LIMIT``, the saturation flags of the last update, a fresh measurement with its error E, counters of good and bad errors, the count of ticks without a measurement and the lock and holdover states.
+All values are two's complement. The servo keeps the integrator I and the output Y, both in units of 2^-32 and bounded by L = ``FREQ_LIMIT``, the saturation flags of the last update, a fresh measurement with its error E, the length in ticks of the good or bad run, the count of ticks without a measurement and the lock and holdover states.
 
 A measurement gives ``E = sat32(departure - due - (CODEC_LATENCY << 16))``, where the difference is taken modulo 2^64 and read as signed before it is saturated to 32 bits. E is in units of 2^-16 ns, so it saturates at about +/-32.8 us. A positive E means the sample left late. A newer measurement replaces one that no tick has used. While the servo is unlocked, a measurement whose magnitude exceeds half a frame period (``period_i`` shifted right by one plus log2 of the reference's frames per group) is discarded and pulses ``realign_o``.
 
 At each tick, in this order:
 
 #. A step since the previous tick discards the fresh measurement, clears the lock and the counters and leaves Y as it is.
-#. A fresh measurement updates the loop with the gains in force (acquisition while unlocked, tracking while locked): ``P = E >>> KP_SHIFT``, ``D = E >>> KI_SHIFT``. D is set to zero when it would push further in the direction in which the last output saturated. ``I = clamp(I + D, -L, L)``, and ``Y = clamp(I + P, -L, L)``, with the saturation flags set when the clamp acts. The magnitude of E then counts as good when it is at most ``LOCK_THRESHOLD`` and as bad when it exceeds ``UNLOCK_THRESHOLD``. A good error clears the bad count and a bad one the good count, and an error between the two clears both. ``LOCK_COUNT`` good errors in a row lock the servo and as many bad ones unlock it. At a change of lock the integrator takes ``I + P_old - P_new`` (clamped), where the two P are E shifted by the old and new ``KP_SHIFT``, so the next output continues without a step. The tick count without a measurement and holdover are cleared.
-#. A tick without a fresh measurement counts. When the count reaches ``HOLDOVER_TICKS`` the servo enters holdover, drops the lock and sets ``Y = clamp(I, -L, L)``.
+#. A fresh measurement updates the loop with the gains in force (acquisition while unlocked, tracking while locked): ``P = E >>> KP_SHIFT``, ``D = E >>> KI_SHIFT``. D is set to zero when it would push further in the direction in which the last output saturated. ``I = clamp(I + D, -L, L)``, and ``Y = clamp(I + P, -L, L)``, with the saturation flags set when the clamp acts. The magnitude of E then counts as good when it is at most ``LOCK_THRESHOLD`` and as bad when it exceeds ``UNLOCK_THRESHOLD``. A good error starts a good run of one tick, or extends the good run in progress by one, and clears the bad run. A bad error does the same for the bad run, and an error between the two ends both runs. When the good run has reached ``LOCK_COUNT`` ticks at a good error, the servo locks, and when the bad run has reached ``LOCK_COUNT`` ticks at a bad error, it unlocks. At a change of lock the integrator takes ``I + P_old - P_new`` (clamped), where the two P are E shifted by the old and new ``KP_SHIFT``, so the next output continues without a step. The tick count without a measurement and holdover are cleared.
+#. A tick without a fresh measurement extends the run in progress, good or bad, by one tick, and counts as a tick without a measurement. When that count reaches ``HOLDOVER_TICKS`` the servo enters holdover, drops the lock and sets ``Y = clamp(I, -L, L)``.
 #. ``freq_o`` takes Y and ``freq_valid_o`` pulses.
+
+Lock is thus qualified over elapsed time. A run of ``LOCK_COUNT`` ticks spans ``LOCK_COUNT`` x 125 us whatever the packet interval, and it contains at least one measurement because it starts with one. With one measurement per tick (125 us packets) it is ``LOCK_COUNT`` good errors in a row. With 1 ms packets and the default ``LOCK_COUNT`` of 16 the servo locks at the third good error in a row.
 
 While the global enable is low the servo holds I, Y and the counts at zero, stays unlocked and issues no words. ``ref_change_i`` drops the lock and keeps I. ``lock_change_o`` pulses on every change of ``locked_o``, and ``phase_error_o`` is the last E.
 
@@ -599,7 +616,7 @@ Rate estimator
    * - ``status_i``
      - in
      - ``bmcr_stream_status_t [4]``
-     - state and fill of each stream
+     - state of each stream
    * - ``prod_valid_o``, ``prod_o``, ``prod_ready_i``, ``prod_rsp_valid_i``, ``prod_rsp_i``
      - out, out, in, in, in
      - ``bmcr_prod_req_t``
@@ -613,18 +630,20 @@ Rate estimator
      - per stream
      - status
 
-One datapath serves the four streams in turn. Each stream has a ratio integrator R, an offset O of 64 bits, the trim theta and its fill integrator T, counters of good and bad errors, a lock state and a flag that marks its next measurement as the first. A stream that is not playing as a resampled stream, including the reference, holds ``ratio_o`` at one, R, O, theta and T at zero, the counts at zero and the first flag set. A step sets the first flag of every stream.
+One datapath serves the four streams in turn. Each stream has a ratio integrator R, an offset O of 48 bits, the trim theta and its fill integrator T, counters of good and bad errors, a lock state and a flag that marks its next measurement as the first. A stream that is not playing as a resampled stream, including the reference, holds ``ratio_o`` at one, R, O, theta and T at zero, the counts at zero and the first flag set. A step sets the first flag of every stream.
 
 A measurement of stream s is handled as follows:
 
-#. The overshoot is turned into time by one product job: ``a = {0, overshoot[31:9]}`` and ``b = frame_period >> 9``, where the frame period is ``period_i`` shifted right by log2 of the stream's frames per group, and ``ov = (a * b) >>> 14`` in 2^-16 ns.
-#. ``U = departure - ov - due - (CODEC_LATENCY << 16)`` modulo 2^64, read as signed.
+#. The overshoot is turned into time with both of its integer bits, so any overshoot below four samples is converted, although the scheduler sends none of two samples or more. It takes one product job and, for two samples or more, one addition: ``a = overshoot[33:10]`` and ``b = frame_period >> 9``, where the frame period is ``period_i`` shifted right by log2 of the stream's frames per group, and ``ov = (A * b) >> 13`` in 2^-16 ns, with A the 24 bits of a read as unsigned. The multiplier reads a as signed, so when ``overshoot[33]`` is set the estimator adds ``b << 11`` to ``(a * b) >>> 13``, which gives the same ov. ``period_i`` and the stream's rate are taken when the estimator starts the measurement, which is less than 300 cycles after it arrived and so after the same word-clock edge. For a frame period below 2^31 (a word clock above 30.5 kHz) ov lies below the exact product of overshoot and frame period by less than 1,537 units (24 ps) for overshoots below two samples and by less than 2,561 units (40 ps) below four.
+#. ``U = departure - ov - due - (CODEC_LATENCY << 16)`` modulo 2^48, read as signed. Due times are extended against local time within 2^31 ns, late packets are dropped and a ring holds far less than a second of audio, so U keeps its true value for any codec latency below one second.
 #. If the first flag is set, ``O = U``, theta and T are zero, R stays zero and the flag is cleared. The stream starts at equilibrium and its ratio stays one. O holds the difference between the natural fill and the fill target, which can be far larger than the trim range.
-#. Otherwise ``E = sat32(U - O - theta)``, the difference taken modulo 2^64. ``P = E >>> RATE_KP_SHIFT`` and ``D = E >>> RATE_KI_SHIFT`` update R and the ratio offset exactly as the servo updates I and Y, with the fixed limit of 4,294,967 (1,000 ppm), and ``ratio = 2^32 + offset``. The fill error is ``F = fill - (FILL_TARGET << 16)`` in samples with 16 fraction bits. With ``sh(v, k)`` an arithmetic right shift by k for k of zero or more, and a left shift by -k saturated to 32 bits otherwise, ``T = clamp(T + sh(F, FILL_KI_SHIFT), -M, M)`` and ``theta = clamp(-(T + sh(F, FILL_KP_SHIFT)), -M, M)`` with M = ``FILL_LIMIT``. Lock counting follows the servo with the same thresholds and count.
+#. Otherwise ``E = sat32(U - O - theta)``, the difference taken modulo 2^48 and read as signed. ``P = E >>> RATE_KP_SHIFT`` and ``D = E >>> RATE_KI_SHIFT`` update R and the ratio offset exactly as the servo updates I and Y, with the fixed limit of 4,294,967 (1,000 ppm), and ``ratio = 2^32 + offset``. The fill error is ``F = fill - (FILL_TARGET << 16)`` in samples with 16 fraction bits, where fill is exactly the measurement's own ``fill`` field, never ``status_i``. With ``sh(v, k)`` an arithmetic right shift by k for k of zero or more, and a left shift by -k saturated to 32 bits otherwise, ``T = clamp(T + sh(F, FILL_KI_SHIFT), -M, M)`` and ``theta = clamp(-(T + sh(F, FILL_KP_SHIFT)), -M, M)`` with M = ``FILL_LIMIT``. Lock follows the servo with the same thresholds and ``LOCK_COUNT``, but the runs are counted in measurements of the stream, since the estimator has no tick. Its timestamp loop settles over tens of milliseconds at any packet interval, so a count of measurements never sets its lock time.
 
 So a sample that leaves late raises the ratio and the stream reads faster, and a ring that holds more than its target lowers theta, which does the same.
 
-The estimator finishes a measurement within 300 cycles, waits for the product job and the other streams included, and takes at most one measurement per stream and word-clock period. The servo takes a measurement within 8 cycles, and ticks are at least 16 cycles apart.
+The fill loop therefore sees one definition of fill, the one of section Scheduler, Fill: the commit index minus the read position in samples with 16 fraction bits, signed 32 bits, sampled in the frame that records the measurement and carried in the record as ``bmcr_meas_t.fill``. The stream's ``FILL`` register shows the same sample.
+
+The estimator holds three measurements, one per resampled stream, and finishes each within 300 cycles, waits for the product job and the other streams included. It therefore takes every measurement as long as no stream sends its next one within 300 cycles of the last. The scheduler holds one record per stream and group and sends it on the group's report, so a stream sends at most one measurement per word-clock period (8,000 cycles). With 1-frame packets at 192 kHz a stream has four timestamps per word-clock period, and the scheduler records them one per group, so the rate loop sees at most one measurement per stream and word-clock period (48 kHz) whatever the packet size, and none is dropped as long as the timestamps do not come faster than that on average. The servo takes a measurement within 8 cycles, and ticks are at least 16 cycles apart.
 
 Codec port and framer
 ---------------------
@@ -720,4 +739,4 @@ Wrappers
 
 ``bmcr_sync`` is a two-flop synchronizer of one bit with a reset value. ``bmcr_reset_sync`` asserts its output asynchronously and releases it after two clock edges. ``bmcr_sp_ram`` has parameters ``Words`` and ``Width``, one port with ``req_i``, ``we_i``, ``addr_i``, ``wdata_i`` and ``rdata_o`` one cycle later, and no reset of its contents. Arrays over 4,096 bits map to ASAP7 macros when ``BMCR_ASAP7`` is defined: the jitter buffer to six ``fakeram7_2048x39``, the coefficient table to two by two ``fakeram7_2048x39`` and the timestamp store to one ``fakeram7_128x64``. In simulation the model starts with random contents unless ``BMCR_RAM_ZERO`` is defined, and its read data is unknown except in the cycle after a read. ``bmcr_async_fifo`` has Gray pointers, a free-entry count on the write side and synchronous flush inputs on both sides. Each side registers only its Gray pointer and decodes the binary pointer from it for the address and the count. Each entry is clocked through its own ``bmcr_clock_gate``, enabled in the push cycle, so the entry takes the data of the push cycle on the rising edge that ends it and needs no hold multiplexer. ``push_i`` must come from flops on the rising edge of the write clock and settle within half a cycle.
 
-``bmcr_clock_gate`` passes a rising edge of ``clk_i`` to ``clk_o`` when ``enable_i`` was high in the cycle that the edge ends. Its generic model holds the enable in a flop on the falling edge, which changes only while the clock is low, so the gated clock cannot glitch. The flop has no reset, and its user keeps the enable low through reset. With ``BMCR_ASAP7_CLOCK_GATE`` defined it is the library's integrated clock gate ``ICGx1_ASAP7_75t_R`` with its test enable low. ``bmcr_toggle_sync`` carries a pulse to another clock domain as a toggle through ``bmcr_sync``, and its pulses must be far enough apart for each toggle to cross before the next.
+``bmcr_clock_gate`` passes a rising edge of ``clk_i`` to ``clk_o`` when ``enable_i`` was high in the cycle that the edge ends. Its generic model holds the enable in a flop on the falling edge, which changes only while the clock is low, so the gated clock cannot glitch. The gate is held open while ``rst_ni`` is low, so the flops behind it see clock edges during reset and leave it with their reset values whatever state they started in. With ``BMCR_ASAP7_CLOCK_GATE`` defined it is the library's integrated clock gate ``ICGx1_ASAP7_75t_R`` with its test enable low. ``bmcr_toggle_sync`` carries a pulse to another clock domain as a toggle through ``bmcr_sync``, and its pulses must be far enough apart for each toggle to cross before the next.

@@ -24,8 +24,13 @@ Testbenches
    * - rate estimator
      - ``bmcr_rate_est_tb``
      - the rate estimator against a plant of four streams and a product-job responder with random delays
+   * - time base
+     - ``bmcr_timebase_tb``
+     - the time base with a local time source on the core clock (64-bit ns and 16 fraction bits, advanced by a rate-corrected increment near 2.604 ns, with rate changes and steps) and a word clock asynchronous to the core clock, compressed to half periods of 24 to 4,010 cycles, against a model of the unit's rules
 
 The model packages are ``bmcr_model_pkg`` (registers, commit checks, the ingress rules, rings and counters), ``bmcr_resampler_model_pkg`` (the resampler's arithmetic, bit-exact) and ``bmcr_loop_model_pkg`` (the servo and rate loops, bit-exact, with linear loop theory for their responses).
+
+Two monitors are bound to the servo and the rate estimator and record every measurement at their ports (``ref_meas_i``, ``rate_meas_i``) for the top-level loop tests.
 
 Reference samples encode their stream, channel and index, so the codec models prove that no sample is played twice or skipped once the stream is at full level, and that the mute ramp moves by one step per frame. Resampled outputs are compared with the resampler model applied to the samples that the talker sent, at the read position that the ratio gives.
 
@@ -105,10 +110,28 @@ Tests
      - the same tests with every flop of the design starting from a random value
    * - ``unit_resampler*``
      - bit-exact outputs with random stalls, rounding and saturation, the table ends and mirror point at fraction zero, coefficient access timing, reset, and the precision figures below
+   * - ``lock_time_1ms``, ``lock_time_1ms_minus``
+     - lock within 20 ms with 1 ms packets from a synthesizer 100 ppm off, both signs, at the reset acquisition gains, then every reference sample within +/-100 ns for 10 ms
+   * - ``fill_offset``, ``fill_offset_minus``
+     - the network delay of a resampled stream's packets drops or rises by ten frames after its first measurement while the timestamps stay, with fill gains and trim limit written through ``FILL_SHIFTS`` and ``FILL_LIMIT``. After 80 ms ``FILL`` lies within +/-2 samples of the target, every ``FILL`` read equals the fill of the newest measurement record or of the one on its way, ``RATIO`` is at the talker's rate and no sample is played twice or skipped
+   * - ``meas_count_plus1000``
+     - a 48 kHz resampled stream at +1,000 ppm with two-frame packets, so its timestamps lie two groups apart. Over 130 ms, from 25 ms after the stream starts, every timestamp gives exactly one measurement at the rate estimator's ``rate_meas_i``, matched to its packet by the due time, with an overshoot in [0, 2) samples, and the steps of floor(x) over a timestamped index give overshoots of one sample or more
    * - ``unit_servo_*``
-     - bit-exact frequency words, responses against linear loop theory for 125 us and 1 ms measurement periods, lock, holdover, steps, realignment, clamps
+     - bit-exact frequency words, responses against linear loop theory for 125 us and 1 ms measurement periods, lock qualified over ticks with measurements at any spacing (``unit_servo_lock_ticks``), lock time from 100 ppm at 125 us and 1 ms measurement periods, holdover, steps, realignment, clamps
    * - ``unit_rate_*``
-     - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium
+     - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium, fill errors of +/-10 samples at the reset gains against the fill loop's theory (``unit_rate_fill_plus10``, ``unit_rate_fill_minus10``), the fill taken from the record and never from the status (``unit_rate_fill_record``), overshoots up to four samples at every rate (``unit_rate_overshoot``)
+   * - ``unit_timebase_edges``
+     - thousands of word-clock rises at random phases while ``edge_time_o`` wraps at 2^48 ns, every output checked every cycle. A timestamp must equal T[k] + inc/2 within two units, where T[k] is the local time registered at the edge at which the synchronizer's first flop first sees the rise, and lie within half an increment of the pin's own time, with a mean error near zero
+   * - ``unit_timebase_reset``, ``unit_timebase_reset_low``
+     - core resets at random points, with the word clock high over the release, rising in the reset, rising from just before the first clock edge after the release, in flight through the synchronizer, and a second reset in the first cycle after the first. The rate may change by 10 % or the time may jump while the reset lasts, and a step may follow at the second or third advance. No edge pulse, timestamp or valid period may come from before the first rise sampled after the release. ``unit_timebase_reset_low`` keeps the word clock low from before each reset until 20 cycles after its release
+   * - ``unit_timebase_step``
+     - steps forward and back from 3 ns to 1 s, by 2^36 and 2^64 units (the moduli of the tick grid and of ``edge_time_o``), a stalled advance, one of -1 unit, steps in consecutive cycles and between the two edges after a step, steps just before and after a tick. One ``step_o`` per step, the period invalid until two more edges, the tick grid re-anchored
+   * - ``unit_timebase_rate``
+     - rate changes within +/-500 ppm, single advances at exactly the edge of the step window and one unit beyond it, a climb to +8 % in steps of 2,000 ppm and back, a change of 6 % that is no step and one of 6.6 % that leaves the increment behind
+   * - ``unit_timebase_random``
+     - a seeded mixture of the above
+   * - ``unit_timebase_tick``
+     - ``tick_o`` in the first cycle whose registered local time reaches the grid point, after reset, a step and a second reset. The other time base tests take the pulse latency of their first tick and hold every later tick to it
 
 Failing tests are listed with their reason in ``dv/tests/known_failures.txt``. They stay in the lists and do not fail ``make test``, which reports their number.
 
@@ -147,6 +170,85 @@ Resampler precision
 -------------------
 
 The precision tests drive the resampler RTL with the real coefficient table and a long 24-bit tone, with the read position advancing by a constant ratio. A Python check fits the ideal tone at the exact read positions to the output by least squares and measures the residual with a four-term Blackman-Harris window. THD+N is the residual power from 20 Hz to 20 kHz over the tone power, and the worst image is the largest residual spur up to half the sample rate. The same measurement of a SciPy floating-point model of the resampler shows the loss of the fixed-point arithmetic, and a spur of known level is injected to calibrate the measurement.
+
+Loop responses
+--------------
+
+The servo and rate estimator tests compare the recorded errors with the sampled linear loop of the same gains and with continuous loop theory from ``bmcr_loop_model_pkg``. The fill loop's theory integrates the timestamp loop and the fill loop together in continuous time, with the trim and its integrator clamped at ``FILL_LIMIT``. Once the timestamp loop has followed a change of theta, the fill moves by theta divided by the frame period, so on its own the fill loop is of first order with a time constant of the frame period times 2^``FILL_KI_SHIFT`` updates (5,208 updates, or 0.65 s with 125 us packets, at 48 kHz and the reset gains), and it leaves any fill error beyond ``FILL_LIMIT`` divided by the frame period. The ten-sample fill tests allow 5 % of the fill's move along the trajectory and 10 % on the time to half of the move, because the sampled loop runs a fraction of an update behind the continuous one and the timestamp loop's g*Kp of 0.03 shifts its timing by a few percent. The further 0.002 to 0.003 samples cover the truncation of the shifts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fill error of 10 samples at 48 kHz, reset shifts
+     - ``FILL_LIMIT``
+     - half of the move after
+     - fill error at the end
+   * - ``unit_rate_fill_plus10``, seed 1
+     - 655,360,000 (reset)
+     - 144 measurements
+     - 9.52 samples
+   * - ``unit_rate_fill_plus10``, seed 1
+     - 2^31 - 1
+     - 427 measurements
+     - 8.43 samples
+
+The estimator follows the theory, and the theory shows that the trim cannot take out more than 1.57 samples at 48 kHz whatever ``FILL_LIMIT`` is, so a fill error of ten samples stays outside the requirement's +/-2 samples. The figures come from ``make test TEST=unit_rate_fill_plus10 SEED=1``, and ``unit_rate_fill_minus10`` gives the same with the opposite sign.
+
+The top-level loop tests give these results with seed 1, each measured by ``make test TEST=name SEED=1``. All but ``meas_count_plus1000`` fail the requirement and are listed in ``dv/tests/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - ``lock_time_1ms``, ``lock_time_1ms_minus``
+     - no lock within 40 ms. After the saturated slew the phase error swings by about +/-500 ns around zero, because with one measurement per 8 ticks the reset acquisition gains give g*Kp = 3.8.
+   * - ``fill_offset``
+     - ``FILL`` 7.2 samples over the target after the delay change and 7.25 samples over it 80 ms later. ``FILL`` is sampled in the frame in which floor(x) reaches a packet's first index, so it moves in steps of ``PACKET_FRAMES`` and the trim of at most 1.57 samples cannot move it.
+   * - ``fill_offset_minus``
+     - ``FILL`` 10.8 samples under the target after the delay change and 10.6 under it 80 ms later
+   * - ``meas_count_plus1000``
+     - 3,123 measurements for 3,123 timestamps, 5 of them with an overshoot of one sample or more, none of two or more
+
+Time base
+---------
+
+The time base testbench reads the specification's latency as follows. The local time source is a register on the core clock, so the value that ``time_i`` shows after a rising edge is the local time at that edge, one cycle older than the edge that registers it. L counts the whole cycles strictly between the cycle in which the synchronizer's first flop holds the rise and the detection cycle. With a steady advance the timestamp is then T[k] + inc/2 whatever the depth of the detection pipeline, and the testbench changes rates and steps only away from word-clock rises so that this holds. The specification gives no cycle for ``edge_o`` and ``step_o``. The testbench accepts an edge pulse up to six cycles after the detection cycle, well inside the latency of the port's report of the same edge, which the specification orders after the pulse, and a step pulse up to six cycles after the cycle that registers the stepped time. ``period_valid_o`` may turn high in the cycle after the second edge pulse.
+
+The results below come from ``make test TEST=name SEED=1``. The three failing tests are listed in ``dv/tests/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - ``unit_timebase_edges``
+     - passes, 2,271 edges, timestamp error against the pin from -0.497 to +0.498 increments with a mean of -0.005
+   * - ``unit_timebase_reset``, ``unit_timebase_random``
+     - fail. A release with the word clock high gives an edge pulse three cycles later with no rise of the pin, and the period turns valid one edge early. A rise that the first flop samples at the second or third clock edge after the release is stamped 0.45 to 0.55 increments late.
+   * - ``unit_timebase_tick``
+     - fails. Every tick comes three cycles after the first cycle whose registered local time reaches the grid point. The grid and its re-anchoring are exact.
+
+Long runs
+---------
+
+``dv/tests/long.tests`` holds runs that take too long for CI, and ``make test TEST_LISTS=dv/tests/long.tests TEST=name`` runs one of them. ``fill_offset_reset`` is ``fill_offset`` at the reset gains, run until the 10 ms means of ``FILL`` have moved by less than 0.05 samples over 40 ms, or for at most 1.5 s after the disturbance. A fill loop that could take out the whole error would need several of its 0.65 s time constants, hence the list outside CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - ``FILL`` before, target 64
+     - ``FILL`` after the delay change
+     - settled
+     - ``FILL`` at the end
+   * - ``make test TEST_LISTS=dv/tests/long.tests TEST=fill_offset_reset SEED=1``
+     - 59.0
+     - 71.0
+     - 62 ms after the change
+     - 71.30 to 71.32, 7.3 samples above the target
+
+The fill loop takes out its 0.48 samples of trim and stops, so the run fails the requirement's +/-2 samples. Note also that ``FILL`` sat 5 samples under the target before the disturbance, because the stream starts at its target at the top of the packet sawtooth while ``FILL`` is sampled in the measurement frame, some frames after a packet has arrived.
 
 Formal proofs
 -------------
@@ -203,3 +305,52 @@ Mutation testing
 ----------------
 
 A script draws one-line faults across the RTL units from a fixed seed and a fixed list of operators, and the table of faults, the test that should catch each and its result is kept with it. ``make mutants`` applies each row marked for CI to a copy of the design and runs its test.
+
+Coverage
+--------
+
+Every test of the lists also runs under Verilator, from one build of each testbench: the top-level testbench with the RTL, and each unit testbench with its own files. The test is chosen at run time by ``+TEST``, as in the simulator, and a test must pass in both. ``make coverage`` builds the testbenches, runs the whole list with ``JOBS`` tests at a time (3 unless set), merges the coverage data of every run with ``verilator_coverage`` and measures the line and branch coverage of the files under ``rtl/`` alone. ``make test-verilator TEST=name`` runs one test from the same build.
+
+The target fails when a build or a step cannot run, when any test fails under Verilator, when line or branch coverage is under 90 %, when an exclusion no longer names its line, or when a cover point below has no hit. A coverage hole gets a test. A line is excluded only when the design cannot reach it, and every exclusion is listed in ``dv/coverage/exclusions.txt`` by file and line together with the line's text and the reason, so that an exclusion whose line has moved fails the target instead of excluding another line.
+
+The build splits the generated C++ into files and functions of bounded size, compiles it in ``JOBS`` parallel jobs at a low optimization level, and turns off Verilator's deduplication of identical logic, whose run time grows with the square of the testbench's inlined calls. The APB host is a class, so that its transfers are called rather than copied into every test, and each group of tests runs as a process of its own, so that no compiled function holds every test.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are concurrent ``cover property`` statements in ``bmcr_tb_cover``, which is bound into ``bmcr_top``. They observe only the block's ports and the unit ports named in the Beatrice-MCR unit specification. Verilator counts their hits into the same coverage data, and the target reads the merged counts, since ``get_coverage()`` returns zero there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover points
+     - hit when
+   * - ``cover_in_sequence_s``, for each stream s
+     - a first beat carries the commit index of an active, enabled stream
+   * - ``cover_late_s``, ``cover_gap_s``, ``cover_malformed_s``, ``cover_overrun_s``
+     - the ingress reports ``LATE``, ``MISSING``, ``MALFORMED`` or ``OVERRUN`` for the stream
+   * - ``cover_discontinuity_s``, ``cover_stale_s``
+     - the ingress reports ``DISCONT`` with a resynchronization of the stream within 8 cycles of it, or without one
+   * - ``cover_rate_48k``, ``cover_rate_96k``, ``cover_rate_192k``
+     - a stream plays at that rate
+   * - ``cover_state_disabled``, ``cover_state_waiting``, ``cover_state_aligning``, ``cover_state_playing``
+     - a stream is in that state (the muted state is reserved and never entered, so it has no cover point)
+   * - ``cover_gear_to_tracking``, ``cover_gear_to_acquisition``
+     - the servo locks or unlocks, which changes its gains
+   * - ``cover_holdover``, ``cover_rejoin``
+     - the servo enters holdover, and leaves it when measurements return
+   * - ``cover_ref_change_in_place``, ``cover_ref_change_ramp``
+     - after a change of reference the old reference goes on without a silent group for 48 groups, or plays a silent group within them
+   * - ``cover_irq_*``
+     - each event that sets an ``EVENTS`` bit of a stream (``COMMIT_ERROR`` as read from ``EVENTS``), each global interrupt cause, and ``irq_o`` high
+   * - ``cover_refuse_fit``, ``cover_refuse_overlap``, ``cover_refuse_depth``, ``cover_refuse_channels``, ``cover_refuse_rate``
+     - a commit of an enabled stream whose shadow, as written over APB, breaks that rule of the commit check
+   * - ``cover_fifo_full``, ``cover_fifo_empty``
+     - an enabled codec port's FIFO has no free entry, or all 16 free
+   * - ``cover_arb_bypass_over_write``, ``cover_arb_write_over_tap``, ``cover_arb_tap_over_write``
+     - an ingress write waits while no tap read is granted (a bypass read holds the port), or a write and a tap read request the port in one cycle and the write or the tap read is granted
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+``make coverage`` has not yet completed on the whole list. Under Verilator the top-level testbench simulates about 55 us of simulated time a second, so the list, about 400 ms of simulated time at the top level, needs about two hours of CPU time, and the longest tests (``fill_settle``, ``ref_loss``, ``ts_wrap``) pass the 900 s limit of one test. A merge of the first eight error tests to finish (``commit_rate3``, ``discontinuity``, ``late_packet``, ``malformed``, ``missing_packet``, ``overrun``, ``registers``, ``timestamp_full``) gave 85.2 % of lines and 81.3 % of branches and hit 27 of 43 cover points, with the points of the four streams counted together. These figures describe those eight tests only. No line is excluded.
