@@ -276,17 +276,17 @@ end
 task automatic fixes_reset_access(logic [ApbAddrW-1:0] addr, bit write, logic [31:0] wdata,
                                   output logic [31:0] rdata, output int unsigned ready_after);
   @(posedge clk);
-  while (apb_busy) @(posedge clk);
-  apb_busy = 1'b1;
-  apb_req.paddr <= addr;
-  apb_req.psel <= 1'b1;
-  apb_req.penable <= 1'b0;
-  apb_req.pwrite <= write;
-  apb_req.pwdata <= wdata;
-  apb_req.pstrb <= write ? 4'hF : 4'h0;
-  apb_req.pprot <= '0;
+  while (apb.busy) @(posedge clk);
+  apb.busy = 1'b1;
+  apb_bus.req.paddr <= addr;
+  apb_bus.req.psel <= 1'b1;
+  apb_bus.req.penable <= 1'b0;
+  apb_bus.req.pwrite <= write;
+  apb_bus.req.pwdata <= wdata;
+  apb_bus.req.pstrb <= write ? 4'hF : 4'h0;
+  apb_bus.req.pprot <= '0;
   @(posedge clk);
-  apb_req.penable <= 1'b1;
+  apb_bus.req.penable <= 1'b1;
 
   // the reset falls inside the first cycle of the access phase and lasts 40 cycles
   @(negedge clk);
@@ -301,13 +301,13 @@ task automatic fixes_reset_access(logic [ApbAddrW-1:0] addr, bit write, logic [3
   forever begin
     @(posedge clk);
     ready_after++;
-    if (apb_rsp.pready === 1'b1 || ready_after > apb_timeout) break;
+    if (apb_rsp.pready === 1'b1 || ready_after > apb.timeout) break;
   end
   rdata = apb_rsp.prdata;
   check(apb_rsp.pslverr !== 1'b1, $sformatf("apb_reset_access: pslverr on 0x%03h", addr));
-  apb_req.psel <= 1'b0;
-  apb_req.penable <= 1'b0;
-  apb_busy = 1'b0;
+  apb_bus.req.psel <= 1'b0;
+  apb_bus.req.penable <= 1'b0;
+  apb.busy = 1'b0;
 endtask
 
 task automatic test_apb_reset_access();
