@@ -1193,6 +1193,7 @@ module bmcr_tb;
   `include "dv/tests/bmcr_tests_timing.svh"
   `include "dv/tests/bmcr_tests_mutants.svh"
   `include "dv/tests/bmcr_tests_review.svh"
+  `include "dv/tests/bmcr_tests_fixes.svh"
   `include "dv/tests/bmcr_tests_loops.svh"
   `include "dv/tests/bmcr_tests_coverage.svh"
 
@@ -1213,6 +1214,7 @@ module bmcr_tb;
     if (!found) fork tests_timing_run(name, found); join
     if (!found) fork tests_mutants_run(name, found); join
     if (!found) fork tests_review_run(name, found); join
+    if (!found) fork tests_fixes_run(name, found); join
     if (!found) fork tests_loops_run(name, found); join
     if (!found) fork tests_coverage_run(name, found); join
     if (!found) $fatal(1, "unknown test %s", name);
