@@ -425,7 +425,7 @@ function automatic void review_check_gaps(int unsigned p, logic [IndexW-1:0] fir
   real error_ns;
   int unsigned errors_before;
   string trace;
-  errors_before = errors;
+  errors_before = bmcr_tb_log::errors;
 
   // a full-level frame well before the first gap fixes the index of every frame
   found = 1'b0;
@@ -544,7 +544,7 @@ function automatic void review_check_gaps(int unsigned p, logic [IndexW-1:0] fir
     end
   end
   // the shifts around the gaps, for the log of a failing pair
-  if (errors != errors_before) begin
+  if (bmcr_tb_log::errors != errors_before) begin
     trace = "";
     foreach (shift[j]) begin
       if ($signed(frame_index[j] - first_start) >= -30 &&
