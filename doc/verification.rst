@@ -83,7 +83,7 @@ Tests
    * - ``departure``
      - every reference sample after lock within +/-100 ns of its due time plus ``CODEC_LATENCY``
    * - ``fill_settle``
-     - a talker drifting by +100 ppm and one by -100 ppm, fill within +/-2 samples of the target after each packet, no slip
+     - a talker drifting by +100 ppm and one by -100 ppm. From 35 ms after the talkers start, every ``FILL`` read over 12 ms (the sample of the latest measurement) lies within +/-2 samples of the target and none reads zero, ``RATIO`` is at the talker's rate plus the fill trim's slope, and no sample is skipped or repeated
    * - ``ts_wrap``, ``ts_wrap48``
      - the 32-bit presentation time and the 48-bit internal time wrap during lock without disturbance
    * - ``time_step``
@@ -91,7 +91,7 @@ Tests
    * - ``ref_loss``
      - the reference talker stops, holdover holds the integrator, the talker returns, realignment and relock
    * - ``ref_switch``, ``ref_switch_ramp``
-     - change of reference at run time, in place and with the ramp when look-ahead is short, with small rings and short latency
+     - change of reference at run time, in place and with the ramp when look-ahead is short, with small rings and short latency. After the ramp, ``FILL`` of the restarted stream is read once it leaves zero at the stream's first measurement, at most 3 ms after the stream resumes, and must lie within 8 samples of the target
    * - ``stale_at_ring_depth``, ``gap_at_ring_depth``, ``overrun_first_frame``, ``fill_register``, ``runtime_commit``, ``lost_group_skip``, ``reset_edges``
      - directed cases found by mutation testing: packet outcome at exactly one ring, no timestamp from a packet without a committed first frame, the ``FILL`` register, a run-time commit of a playing stream, a group restarted by an edge three bit clocks after another at 192 kHz, and the first word-clock edges after a core reset
    * - ``commit_overlap``

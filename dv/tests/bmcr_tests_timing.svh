@@ -5,6 +5,7 @@ localparam real TimingLockLimitUs = 20_000.0;
 localparam real TimingDepartureLimitNs = 100.0;
 localparam real TimingFillLimit = 2.0;
 localparam real TimingPollUs = 5.0;
+localparam real TimingFirstRecordUs = 3_000.0;
 localparam real TimingTickUs = 125.0;
 localparam real TimingFrameUs = 1.0e3 / 48.0;
 localparam int TimingCodecLatencyNs = -1000;
@@ -336,11 +337,13 @@ real timing_fill_level[NumStreams][$];
 bit timing_fill_sampled[NumStreams][$];
 real timing_ratio_ppm[NumStreams][$];
 
-// a change of PHASE_ERROR marks a rate-loop update, at which the block samples FILL
+// FILL holds the sample taken in the frame that records a measurement, so a change of FILL or
+// of PHASE_ERROR marks a new sample
 task automatic timing_fill_watch(int unsigned first, int unsigned last, real period_us);
   logic [31:0] data;
   logic [31:0] error;
-  logic [31:0] previous[NumStreams];
+  logic [31:0] previous_fill[NumStreams];
+  logic [31:0] previous_error[NumStreams];
   bit seen[NumStreams];
   timing_fill_run = 1'b1;
   foreach (seen[s]) seen[s] = 1'b0;
@@ -350,8 +353,10 @@ task automatic timing_fill_watch(int unsigned first, int unsigned last, real per
       apb_read(stream_reg(s, RegPhaseError), error);
       timing_fill_time[s].push_back($realtime);
       timing_fill_level[s].push_back(real'($signed(data)) / 65536.0);
-      timing_fill_sampled[s].push_back(seen[s] && error != previous[s]);
-      previous[s] = error;
+      timing_fill_sampled[s].push_back(seen[s] && (data != previous_fill[s] ||
+                                                   error != previous_error[s]));
+      previous_fill[s] = data;
+      previous_error[s] = error;
       seen[s] = 1'b1;
       apb_read(stream_reg(s, RegRatio), data);
       timing_ratio_ppm[s].push_back(real'($signed(data)) / 4294.967296);
@@ -360,22 +365,13 @@ task automatic timing_fill_watch(int unsigned first, int unsigned last, real per
   end
 endtask
 
-// fill and ratio of stream s between two times. The fill is taken after each packet, at the top
-// of the sawtooth that packets and playout draw, where a stream starts at its target. The values
-// at the rate-loop updates are logged too. The fill loop's integrator moves the trim by
-// 2^-FILL_KI_SHIFT times the fill error per update, and the timestamp loop turns that slope into
-// a ratio offset, so the ratio is expected at the talker's drift plus that slope.
+// FILL samples and ratio of stream s between two times. The fill loop's integrator moves the trim
+// by 2^-FILL_KI_SHIFT times the fill error per measurement, and the timestamp loop turns that
+// slope into a ratio offset, so the ratio is expected at the talker's drift plus that slope.
 task automatic timing_fill_report(int unsigned s, realtime window_start, realtime window_end,
                                   real drift_ppm, string what, output real low, output real high,
                                   output real ratio_ppm);
-  real update_low;
-  real update_high;
-  real peak;
   real level;
-  bit rising;
-  int unsigned packets;
-  real raw_low;
-  real raw_high;
   real ratio_sum;
   real error_sum;
   real slope_ppm;
@@ -383,47 +379,30 @@ task automatic timing_fill_report(int unsigned s, realtime window_start, realtim
   real updates_per_ms;
   int unsigned ratio_count;
   int unsigned samples;
+  int unsigned zeros;
   int ki_shift;
   real target;
   target = real'(stream_cfg[s].fill_target);
   low = 1.0e9;
   high = -1.0e9;
-  raw_low = 1.0e9;
-  raw_high = -1.0e9;
   ratio_sum = 0.0;
   error_sum = 0.0;
   ratio_count = 0;
   samples = 0;
-  update_low = 1.0e9;
-  update_high = -1.0e9;
-  packets = 0;
-  rising = 1'b0;
-  peak = 0.0;
+  zeros = 0;
   for (int i = 1; i < timing_fill_time[s].size(); i++) begin
     if (timing_fill_time[s][i] < window_start || timing_fill_time[s][i] > window_end) continue;
     level = timing_fill_level[s][i];
-    if (level < raw_low) raw_low = level;
-    if (level > raw_high) raw_high = level;
     ratio_sum += timing_ratio_ppm[s][i];
     ratio_count++;
 
-    // a packet commit raises the fill, the next read position step ends the rise
-    if (level > timing_fill_level[s][i-1] + 0.5) begin
-      rising = 1'b1;
-      peak   = level;
-    end else if (rising && level < timing_fill_level[s][i-1] - 0.1) begin
-      rising = 1'b0;
-      packets++;
-      if (peak < low) low = peak;
-      if (peak > high) high = peak;
-    end else if (rising && level > peak) begin
-      peak = level;
-    end
+    // a playing stream never reads zero, and every read is the latest sample
+    if (level == 0.0) zeros++;
+    if (level < low) low = level;
+    if (level > high) high = level;
     if (timing_fill_sampled[s][i]) begin
       samples++;
       error_sum += level - target;
-      if (level < update_low) update_low = level;
-      if (level > update_high) update_high = level;
     end
   end
   ratio_ppm = ratio_count > 0 ? ratio_sum / real'(ratio_count) : 1.0e9;
@@ -433,18 +412,14 @@ task automatic timing_fill_report(int unsigned s, realtime window_start, realtim
       0.0;
   expected_ppm = drift_ppm + slope_ppm;
   note($sformatf(
-       "%s: stream %0d FILL after %0d packets %0.3f to %0.3f (target %0.0f), at %0d loop updates %0.3f to %0.3f, at any time %0.3f to %0.3f",
+       "%s: stream %0d FILL %0.3f to %0.3f (target %0.0f) over %0d reads and %0d new samples",
        what,
        s,
-       packets,
        low,
        high,
        target,
-       samples,
-       update_low,
-       update_high,
-       raw_low,
-       raw_high
+       ratio_count,
+       samples
        ));
   note($sformatf(
        "%s: stream %0d RATIO mean %0.3f ppm, talker %0.3f ppm, fill trim slope %0.3f ppm",
@@ -454,10 +429,10 @@ task automatic timing_fill_report(int unsigned s, realtime window_start, realtim
        drift_ppm,
        slope_ppm
        ));
-  check(samples >= 10, $sformatf("%s: stream %0d, only %0d loop updates seen", what, s, samples));
-  check(packets >= 10, $sformatf("%s: stream %0d, only %0d packets seen", what, s, packets));
+  check(samples >= 10, $sformatf("%s: stream %0d, only %0d FILL samples seen", what, s, samples));
+  check(zeros == 0, $sformatf("%s: stream %0d, FILL read zero %0d times", what, s, zeros));
   check(low >= target - TimingFillLimit && high <= target + TimingFillLimit, $sformatf(
-        "%s: stream %0d FILL %0.3f to %0.3f after the packets, target %0.0f +/- %0.0f",
+        "%s: stream %0d FILL %0.3f to %0.3f, target %0.0f +/- %0.0f",
         what,
         s,
         low,
@@ -1123,7 +1098,17 @@ task automatic test_timing_ref_switch(bit in_place);
     deadline = $realtime + 5000.0 * 1000.0 * SimPerLocalNs;
     while (!model_aligned[0] && $realtime < deadline) wait_us(10.0);
     check(model_aligned[0], "port 0 did not resume as a resampled stream");
-    apb_read(stream_reg(0, RegFill), data);
+
+    // FILL reads zero until the restarted stream records its first measurement
+    deadline = $realtime + TimingFirstRecordUs * 1000.0 * SimPerLocalNs;
+    data = '0;
+    while (data == '0 && $realtime < deadline) begin
+      apb_read(stream_reg(0, RegFill), data);
+      if (data == '0) wait_us(TimingPollUs);
+    end
+    check(data != '0, $sformatf(
+          "port 0: FILL still zero %0.0f us after the restarted stream played", TimingFirstRecordUs
+          ));
     fill = real'($signed(data)) / 65536.0;
     note($sformatf(
          "port 0: FILL %0.3f after the restart, target %0d", fill, stream_cfg[0].fill_target));
