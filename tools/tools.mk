@@ -33,3 +33,17 @@ MUTANTS ?= ci
 
 mutants:
 	tools/run_mutants.sh $(BUILD)/mutants $(MUTANTS)
+
+# layout of the synthesized netlist under the OpenROAD flow scripts
+PNR_CONFIG ?= syn/config.mk
+PNR_FIGURES ?= syn/layout_figures.tcl
+PNR_NETLIST ?= $(BUILD)/synth/$(SYNTH_TOP).v
+PNR_CORES ?= 4
+
+.PHONY: pnr pnr-report
+
+pnr: synth
+	tools/pnr.sh $(BUILD)/pnr $(PNR_CONFIG) $(PNR_FIGURES) $(PNR_NETLIST) $(PNR_CORES)
+
+pnr-report:
+	tools/pnr_report.sh $(BUILD)/pnr $(PNR_FIGURES) $(dir $(PNR_NETLIST))cells.txt
