@@ -30,3 +30,64 @@ The constraints in ``syn/bmcr.sdc`` define the core clock at 2,604 ps and the bi
      - 12,315 ps
 
 By unit the largest parts are the scheduler (about 10,100 cells), the ingress (about 8,300), the registers (about 8,000), the four codec ports (about 2,000 each), the rate estimator (about 6,100) and the resampler (about 3,200). About 11,400 of the cells are registers.
+
+Layout
+------
+
+``make pnr`` synthesizes the block as above and lays the netlist out with the router under the stock OpenROAD flow scripts for ASAP7. The settings are in ``syn/config.mk`` and the constraints are the same ``syn/bmcr.sdc``. In layout the recovery and removal checks at the asynchronous reset pins are timed, because the flow buffers the resets from placement on. The flow times the block at two corners, WC (SS libraries) and BC (FF libraries), with the macros' Liberty files at both. The eleven macros are placed by the flow's macro placer with a halo of 2 um, on a die of 260 by 260 um. The run folder is ``$(BUILD)/pnr``.
+
+The target reads the routed database with extracted parasitics and writes ``$(BUILD)/pnr/report.txt``. A layout passes when every net with two or more terminals is routed, the router reports no DRC violation, and the worst setup and hold slack of each clock is non-negative at both corners. The report also gives the synthesis cell count against the whole-block limit of 40,000. A block past that limit must be laid out at reduced sizes or unit by unit, so its whole-block layout is a trial and is marked as a missed figure. The target fails on a missed figure, and on a missing or unreadable report section.
+
+Whole-block trial
+~~~~~~~~~~~~~~~~~
+
+The block at 50,583 cells in synthesis is past the whole-block limit, and no reduced-size or unit-by-unit layout has been built. It was laid out whole as a trial, to find what breaks. It does not count as the release layout. Nothing broke. The macro placer put the ten tall macros side by side along the lower and right edges and the timestamp store near the upper right corner, and the whole run took under four minutes on four cores, synthesis included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure (``make pnr``)
+     - requirement
+     - result
+   * - standard cells after synthesis
+     - fewer than 40,000 for a whole-block layout
+     - 50,583 (missed, so this is a trial)
+   * - logic cells after layout, clock tree and repair buffers included
+     -
+     - 56,660 (8,400 um2)
+   * - tie cells after layout
+     -
+     - 1,103
+   * - fill, tap and end cells
+     -
+     - 93,437
+   * - macros
+     -
+     - 11 (34,231 um2)
+   * - core area
+     -
+     - 62,429 um2, 69% used
+   * - unrouted nets, of 59,737
+     - none
+     - 0
+   * - router DRC violations
+     - none
+     - 0
+   * - worst setup slack, core clock, WC and BC
+     - 0 ps or more
+     - 321 ps and 689 ps
+   * - worst hold slack, core clock, WC and BC
+     - 0 ps or more
+     - 39 ps and 12 ps
+   * - worst setup slack, bit clock, WC and BC
+     - 0 ps or more
+     - 10,093 ps and 10,213 ps
+   * - worst hold slack, bit clock, WC and BC
+     - 0 ps or more
+     - 67 ps and 31 ps
+
+The worst setup path of the core clock runs from ``apb_req_i`` through the register file to ``apb_rsp_o``, within the 30% of the period that each port's delay leaves. The worst hold paths are flop-to-flop stages with little logic between them in the resampler, the scheduler and the port synchronizers. The flow's own final report gives the same worst setup slack and no slew, capacitance or fanout violation.
+
+Layout adds cells to the netlist. The 50,583 cells of synthesis became 56,660 logic cells. Most of the difference is 4,219 buffers (1,883 of them for hold, 351 in the clock tree and 303 at the ports) and about 1,700 more inverters. Note also that ASAP7's only flop with an asynchronous reset has a set pin as well, which the netlist ties high on 5,929 flops. The flow gives each tied pin its own tie cell at floorplan (6,119 were inserted) and merges them during placement, so 1,103 remain.
+
+Not run on the layout: the equivalence check of the routed netlist against the RTL, the top-level test of the synthesized netlist, the start from unknown values, and a DRC or LVS check of the merged GDS outside the router. The macros have no GDS of their own, so the merged GDS leaves them empty.

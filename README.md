@@ -56,9 +56,12 @@ Beatrice-MCR is a synchronous audio networking listener block in SystemVerilog. 
 | `make test TEST=ref_switch` | one test |
 | `make elab` | elaboration check for latches, loops, undriven and multiply driven nets |
 | `make synth` | synthesis of the whole block for ASAP7 at the slow corner, with its report |
+| `make pnr` | synthesis, then layout of the whole block under the OpenROAD flow scripts at the WC and BC corners, with its report |
 | `make mutants` | the mutant rows marked for CI |
 
-The resampler precision checks need NumPy and SciPy, which the CI script installs from PyPI.
+The resampler precision checks need NumPy and SciPy, which the CI script installs from PyPI. The team's synthesis, layout, simulation and equivalence tools, their versions and the step each one runs are listed in `tools/README.rst`.
+
+The block is laid out whole, from `syn/config.mk` and `syn/bmcr.sdc`. A whole-block layout stands for a release only while synthesis gives fewer than 40,000 standard cells. Until then `make pnr` marks the cell count as missed and its layout is a trial. No reduced-size or unit-by-unit layout is built.
 
 ## Measured results
 
@@ -75,6 +78,9 @@ Each figure below was measured on seed 1 or 5 by the make target named with it.
 | multipliers in the Yosys statistics | exactly 2 | 2 | `make synth` |
 | worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | 53 ps | `make synth` |
 | worst setup slack, bit clock at 40,690 ps | 0 ps or more | 10,247 ps | `make synth` |
+| whole-block layout trial: unrouted nets, router DRC violations | none | 0 and 0 | `make pnr` |
+| whole-block layout trial: worst setup slack, core clock, WC and BC | 0 ps or more | 321 ps and 689 ps | `make pnr` |
+| whole-block layout trial: worst hold slack, core and bit clock, WC and BC | 0 ps or more | 39 and 67 ps (WC), 12 and 31 ps (BC) | `make pnr` |
 
 The fill figure is read after each packet is committed, when the ring holds the most samples. Between packets it falls by one packet, as the stream is consumed.
 
@@ -83,7 +89,7 @@ The fill figure is read after each packet is committed, when the ring holds the 
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
 - Cell count: 50,583 standard cells outside the SRAM macros against fewer than 40,000 (`make synth`). Two rounds of area reduction brought it down from about 72,700. About 11,400 registers remain in per-stream state, pipelines and the four flop FIFOs. This is the best figure so far.
-- `make pnr` is not built: no place and route, no equivalence check of a routed netlist, no gate-level test and no start from unknown values.
+- Layout: `make pnr` lays out the whole block, which is past the 40,000-cell limit for a whole-block layout, so its layout is a trial and the target fails on the cell count. It routes with no DRC violation and meets setup and hold at both corners. No reduced-size or unit-by-unit layout is built, and the routed netlist has no equivalence check, no gate-level test and no start from unknown values.
 - Coverage and formal proofs are not built: no line or branch figures, no SymbiYosys proofs.
 - Mutation testing: the rows of the scheduler and the time base are not in CI, because m06 and m15 survive with no test that kills them and m24 is equivalent by reasoning but not proved. The rows of the ingress, registers, codec ports, resampler and rate estimator are in CI.
 - The top-level testbench has not been run to completion in Verilator. It passes Verilator's lint, and the unit testbenches run there, but the C++ build of the top level took more than 30 minutes on this machine.
