@@ -88,7 +88,7 @@ read_cells=0
     read_cells=$((read_cells + 1))
   fi
   echo "logic counts every cell placed for function, buffers and the clock tree included;"
-  echo "physical counts fill, tap and end cells"
+  echo "physical counts fill, decap, tap and end cells"
 } >> "$report"
 if [ $read_cells -ne 5 ]; then
   fail "cell figures missing or not readable"
