@@ -58,7 +58,7 @@ The block at 50,583 cells in synthesis is past the whole-block limit, and no red
    * - tie cells after layout
      -
      - 1,103
-   * - fill, tap and end cells
+   * - fill, decap, tap and end cells
      -
      - 93,437
    * - macros
