@@ -90,4 +90,4 @@ The worst setup path of the core clock runs from ``apb_req_i`` through the regis
 
 Layout adds cells to the netlist. The 50,583 cells of synthesis became 56,660 logic cells. Most of the difference is 4,219 buffers (1,883 of them for hold, 351 in the clock tree and 303 at the ports) and about 1,700 more inverters. Note also that ASAP7's only flop with an asynchronous reset has a set pin as well, which the netlist ties high on 5,929 flops. The flow gives each tied pin its own tie cell at floorplan (6,119 were inserted) and merges them during placement, so 1,103 remain.
 
-The equivalence check of the routed netlist against the RTL is not part of ``make pnr``. It was tried once by hand, with the macros compared at their pins, both clocks named and the inner stages of synthesis as hints. It gave no answer within its budget of 20 minutes and asked for the resets to be named, so the routed netlist is not proved. Not run on the layout: the top-level test of the synthesized netlist, the start from unknown values, and a DRC or LVS check of the merged GDS outside the router. The macros have no GDS of their own, so the merged GDS leaves them empty.
+The equivalence check of the routed netlist against the RTL is not part of ``make pnr``. It was tried once by hand, with the macros compared at their pins, both clocks named and the inner stages of synthesis as hints. It gave no answer within its budget of 20 minutes, nor within 9 minutes in a second run with both resets named, so the routed netlist is not proved. Not run on the layout: the top-level test of the synthesized netlist, the start from unknown values, and a DRC or LVS check of the merged GDS outside the router. The macros have no GDS of their own, so the merged GDS leaves them empty.
