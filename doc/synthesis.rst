@@ -86,7 +86,7 @@ The block at 50,583 cells in synthesis is past the whole-block limit, and no red
      - 0 ps or more
      - 67 ps and 31 ps
 
-The worst setup path of the core clock runs from ``apb_req_i`` through the register file to ``apb_rsp_o``, within the 30% of the period that each port's delay leaves. The worst hold paths are flop-to-flop stages with little logic between them in the resampler, the scheduler and the port synchronizers. The flow's own final report gives the same worst setup slack and no slew, capacitance or fanout violation.
+The worst setup path of the core clock runs from ``apb_req_i`` to ``apb_rsp_o``, within the 30% of the period that each port's delay leaves. The worst hold paths are flop-to-flop stages with little logic between them in the resampler, the scheduler and the port synchronizers. The flow's own final report gives the same worst setup slack and no slew, capacitance or fanout violation.
 
 Layout adds cells to the netlist. The 50,583 cells of synthesis became 56,660 logic cells. Most of the difference is 4,219 buffers (1,883 of them for hold, 351 in the clock tree and 303 at the ports) and about 1,700 more inverters. Note also that ASAP7's only flop with an asynchronous reset has a set pin as well, which the netlist ties high on 5,929 flops. The flow gives each tied pin its own tie cell at floorplan (6,119 were inserted) and merges them during placement, so 1,103 remain.
 
