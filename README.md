@@ -56,11 +56,12 @@ Beatrice-MCR is a synchronous audio networking listener block in SystemVerilog. 
 | `make test TEST=ref_switch` | one test |
 | `make elab` | elaboration check for latches, loops, undriven and multiply driven nets |
 | `make synth` | synthesis of the whole block for ASAP7 at the slow corner, with its report |
+| `make pnr` | synthesis, then layout of the whole block under the OpenROAD flow scripts at the WC and BC corners, with its report |
 | `make mutants` | the mutant rows marked for CI |
-| `make coverage` | every listed test under Verilator, line and branch coverage of the RTL against 90 %, and the verification plan's cover points |
-| `make test-verilator TEST=late_packet` | one test under Verilator |
 
-The resampler precision checks need NumPy and SciPy, which the CI script installs from PyPI.
+The resampler precision checks need NumPy and SciPy, which the CI script installs from PyPI. The team's synthesis, layout, simulation and equivalence tools, their versions and the step each one runs are listed in `tools/README.rst`.
+
+The block is laid out whole, from `syn/config.mk` and `syn/bmcr.sdc`. A whole-block layout stands for a release only while synthesis gives fewer than 40,000 standard cells. Until then `make pnr` marks the cell count as missed and its layout is a trial. No reduced-size or unit-by-unit layout is built.
 
 ## Measured results
 
@@ -77,6 +78,9 @@ Each figure below was measured on seed 1 or 5 by the make target named with it.
 | multipliers in the Yosys statistics | exactly 2 | 2 | `make synth` |
 | worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | 53 ps | `make synth` |
 | worst setup slack, bit clock at 40,690 ps | 0 ps or more | 10,247 ps | `make synth` |
+| whole-block layout trial: unrouted nets, router DRC violations | none | 0 and 0 | `make pnr` |
+| whole-block layout trial: worst setup slack, core clock, WC and BC | 0 ps or more | 321 ps and 689 ps | `make pnr` |
+| whole-block layout trial: worst hold slack, core and bit clock, WC and BC | 0 ps or more | 39 and 67 ps (WC), 12 and 31 ps (BC) | `make pnr` |
 
 The fill figure is read after each packet is committed, when the ring holds the most samples. Between packets it falls by one packet, as the stream is consumed.
 
@@ -85,12 +89,13 @@ The fill figure is read after each packet is committed, when the ring holds the 
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
 - Cell count: 50,583 standard cells outside the SRAM macros against fewer than 40,000 (`make synth`). Two rounds of area reduction brought it down from about 72,700. About 11,400 registers remain in per-stream state, pipelines and the four flop FIFOs. This is the best figure so far.
-- `make pnr` is not built: no place and route, no equivalence check of a routed netlist, no gate-level test and no start from unknown values.
-- Formal proofs are not built: no SymbiYosys proofs.
-- `make coverage` has not completed the whole list in one run. The top-level testbench builds under Verilator in 5 to 8 minutes on a heavily loaded machine, against more than 30 minutes before, but it simulates only 55 to 160 us a second there, so the list needs 40 minutes to two hours of CPU time against a budget of 10 minutes. Run in batches, all 75 tests passed under Verilator and gave 98.3 % of lines and 97.4 % of branches of the RTL and hit all 43 cover points with the packet kinds summed over the streams. The per-stream packet-kind points have not been counted. No line is excluded.
+- Layout: `make pnr` lays out the whole block, which is past the 40,000-cell limit for a whole-block layout, so its layout is a trial and the target fails on the cell count. It routes with no DRC violation and meets setup and hold at both corners. No reduced-size or unit-by-unit layout is built, and the routed netlist has no equivalence check, no gate-level test and no start from unknown values.
+- Coverage and formal proofs are not built: no line or branch figures, no SymbiYosys proofs.
 - Mutation testing: the rows of the scheduler and the time base are not in CI, because m06 and m15 survive with no test that kills them and m24 is equivalent by reasoning but not proved. The rows of the ingress, registers, codec ports, resampler and rate estimator are in CI.
+- The top-level testbench has not been run to completion in Verilator. It passes Verilator's lint, and the unit testbenches run there, but the C++ build of the top level took more than 30 minutes on this machine.
 - No test starts every flop from a random value in CI. The test runner can do it, but the codec ports' assertions have no reset disable and fire during reset in that mode.
 - The 20 ms lock target holds for 125 us packets. With 1 ms packets the lock count alone takes 16 ms at the lock count of 16.
+- In one Verilator run a late-by-index packet 62 ns after an accepted one was dropped but not counted. It has not been reproduced in the simulator, where `back_to_back_events` checks every pair of packet kinds 0 to 40 cycles apart.
 - Commit check: if a stream is refused at the enable commit and its old enabled partition overlaps a stream accepted earlier in the same commit, both stay active and their rings overlap.
 - A stream keeps one gap record, so a second gap closer than the ramp length shortens the ramp around the first.
 - A resampled stream gives a rate measurement only when floor(x) lands on the timestamped index. With a ratio above one, floor(x) can step over it, and that timestamp is popped unused.
