@@ -218,3 +218,73 @@ The plan to bring the block under 40,000 cells (unit specification, section Area
      - minor
      - Corrected.
      - none needed
+
+Review of the changes made for area and for the faults above
+------------------------------------------------------------
+
+The period rule of the codec ports, the clock gates of the ports and the register unit, and the measurement and fill rules were reviewed against the requirements once they were specified.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C1
+     - The interface stated the period rule once from bit 0 and once from the previous edge, 2 bit clocks apart, so edges at 24, 25, 256, 257 and 513 bit clocks had two outcomes.
+     - major
+     - The rule is stated once, in terms of the bit clocks P since the previous edge, and the framer matches it at every bound.
+     - ``period_bounds`` (fails after its short-period rounds, listed as a known issue)
+   * - C2
+     - An edge one bit clock late restarted the period right after a wrap had sent bit 0, so the frame sync was high on two adjacent bits.
+     - major
+     - An edge one or two bit clocks after a wrap holds the last bit instead of sending bit 0 again.
+     - ``wclk_late_one``
+   * - C3
+     - The rate estimator takes the frame period when a measurement starts, up to 300 cycles after the report, so a glitch edge in between gives a wrong frame period for the overshoot.
+     - minor
+     - Not fixed. The unit specification states the limit.
+     - none
+   * - C4
+     - A ``FREQ_LIMIT`` above about 3,906 ppm lets the servo drive the word clock so far that no period passes the scheduler's check, and no measurement returns.
+     - minor
+     - Not fixed. The interface states the limit, and nothing saturates the register.
+     - none
+   * - C5
+     - A run-time commit that changes the channel count or rate of a playing stream would never reach the port, which takes them only at the period start that enables it.
+     - major
+     - No fault in the design: the scheduler disables the port for two periods around every change of rate or channel count and then enables it with the new values.
+     - ``commit_random``, ``mixed_rates``
+   * - C6
+     - An APB write whose setup phase falls before a core reset and whose access phase follows it could be lost or hang ``pready``.
+     - major
+     - No change needed: the register unit captures a transfer in any cycle in which ``psel`` is high and nothing is held, and the interface now says so.
+     - ``apb_reset_access``
+   * - C7
+     - The register unit used a clock gate of its own, outside the wrappers and without the platform's cell.
+     - minor
+     - Both units use ``bmcr_clock_gate``, which synthesis maps to the platform's integrated clock gate, and the gate is held open while its domain is in reset.
+     - ``make synth``, ``bringup_random``
+   * - C8
+     - The servo's lock runs survived a change of reference, a realignment and holdover, so a switch between talkers 200 ppm apart could lock on the first good error and then exceed 100 ns while locked.
+     - major
+     - Not taken. The change to end the runs at those events was made, but the loop model and five servo unit tests were not brought to the new rule in time, so it is left out.
+     - none
+   * - C9
+     - A measurement record made before a change of reference and reported after it has no defined output.
+     - major
+     - Not fixed.
+     - none
+   * - C10
+     - ``FILL`` takes its sample when the record is made, so it runs one period ahead of the fill loop and shows a sample the loop never uses when the group is then missed.
+     - minor
+     - Not fixed. The interface's ``FILL`` text gives the sampling point.
+     - ``fill_settle``
+   * - C11
+     - The interface gave the nominal frame period for departures while the scheduler uses the measured period divided by the frames of a group.
+     - minor
+     - The interface now gives the measured period.
+     - none needed

@@ -91,52 +91,66 @@ Per-stream state that moves into a register array is read at the start of a visi
 
    * - unit
      - cells before
-     - change
+     - change as built
      - budget
+     - after
    * - registers
      - 7,959
-     - One shadow and one active copy of each stream field, and one work copy for the commit in place of the four snapshots. The commit check runs in 12-cycle turns on one accumulator and one comparator pair. The twelve event counters sit in one array with one shared saturating incrementer and a pending flag per counter. Reads are selected from the captured address in the access phase with no read data register, and a counter is read through the incrementer's operand select. Every byte lane, counter and configuration copy is written through its own clock gate instead of a load multiplexer per bit. With these ``make synth`` gives 3,404 cells, 1,819 of them registers (the gates' enable flops included).
+     - One shadow and one active copy of each stream field, and one work copy for the commit in place of the four snapshots. The commit check runs in 12-cycle turns on one accumulator and one comparator pair. The twelve event counters sit in one array with one shared saturating incrementer and a pending flag per counter. Reads are selected from the captured address in the access phase with no read data register. Every byte lane, counter and configuration copy is written through its own clock gate instead of a load multiplexer per bit.
      - 4,000
+     - 3,182
    * - ingress, with the beat FIFO and timestamp store
      - 8,101
-     - The ingress keeps one copy of the base, ring depth and channel count, for the packet in progress, and reads the rest from the active configuration. The per-stream index state (commit index and slot, first valid index, gap record) is written only from the packet's write index and header, with no incrementer or comparator per stream. The lead over the first valid index and the gap fill follow from the write index, every timestamp push goes through the store's RAM, and the queue counts follow from the pointers. Each beat FIFO entry is written through a clock gate instead of a hold multiplexer per bit. With this ``make synth`` gives 5,736 cells with 1,562 registers, 136 over the budget. Gating the gap records as well gives 5,230 cells, but ``make synth`` then finds the core clock 21 ps short on a path inside the scheduler, so the gap records keep their multiplexers until the other units leave more slack.
+     - One copy of the base, ring depth and channel count for the packet in progress, the rest read from the active configuration. The per-stream index state is written only from the packet's write index and header, with no incrementer or comparator per stream, and every timestamp push goes through the store's RAM. Each beat FIFO entry is written through a clock gate. Gating the gap records as well saves about 500 cells more, but then left the core clock 21 ps short in one build, so they keep their multiplexers.
      - 5,600
+     - 5,743
    * - scheduler
      - 9,873
-     - One playout datapath visits the four streams in turn, with each stream's state (read position, mute shift, group counters, record) in a register array that is read and written once per visit. A frame has 8,000 cycles, so the visits leave the production rate unchanged. Not reached: ``make synth`` gives 10,262 cells with 2,172 registers, the fill and the wider overshoot of the measurement records, the latched partition and the measurement checks of edge and period included. The shared frame preparation now also forms the fill and the look-ahead, and duplicate registers are gone, but the four playout controllers remain. They hold 397 registers each (read position, record, descriptor, tail and horizon), and a register with its load multiplexer and output inverter costs about 2.3 cells, so those registers take about 3,600 cells before any logic. Sharing the datapath alone does not reach the budget.
+     - The fill and the look-ahead come from the shared frame preparation and duplicate registers are gone, but the one time-shared playout datapath was not built: the four playout controllers remain, with 397 registers each. The fill, the wider overshoot of the measurement records, the latched partition and the checks of edge and period were added.
      - 6,000
+     - 10,130
    * - codec ports, four
      - 7,720
-     - The frame and slot decode moves into the framer and is shared by the four ports. The port configuration crosses into the bit-clock domain as one synchronized flag, the enable, instead of one synchronizer per bit. A slot's sample is sent straight from the FIFO head, so the port holds no sample register. The FIFO stays at 16 entries of 27 bits. Each entry is written through a clock gate of its own (``bmcr_clock_gate``) instead of a hold multiplexer per bit, and each side registers only its Gray pointer. ``make synth`` gives 4,025 cells for the four ports after this change, with the generic clock gate model.
+     - The frame and slot decode moves into the framer. Only the enable crosses into the bit-clock domain through a synchronizer, and rate and channel count are taken at the period start that enables the port. A slot's sample is sent straight from the FIFO head, each FIFO side registers only its Gray pointer, and each FIFO entry is written through a clock gate.
      - 6,000
+     - 3,906
    * - rate estimator
      - 6,218
-     - Per-stream loop state in one register array, read and written once per measurement, and every width cut to what the loop arithmetic needs. Three measurement slots instead of four, U and O kept modulo 2^48, the frame period taken when a measurement starts, and a carry-select adder for timing. ``make synth`` gave 5,478 cells with 1,269 registers, over the budget, because the loop state of the four streams alone holds 828 flops, about 2,500 cells with their enables and output inverters.
+     - Three measurement slots instead of four, U and O kept modulo 2^48, the frame period taken when a measurement starts, and every width cut to what the loop arithmetic needs. The loop state of the four streams (828 flops) is not behind clock gates.
      - 4,400
+     - 5,364
    * - resampler
      - 3,424
      - unchanged
      - 3,450
+     - 3,330
    * - servo
      - 2,181
-     - Lock qualified over elapsed ticks, and the adder and comparator selects registered with a carry-select adder for timing. ``make synth`` gave 2,291 cells with 413 registers.
+     - Lock qualified over elapsed ticks, and the adder and comparator selects registered with a carry-select adder for timing.
      - 2,300
+     - 2,278
    * - time base
      - 2,104
-     - Widths of the stored edge and tick times cut to what their comparisons need: the tick grid modulo 2^36 units, the upper halves of local time compared as they arrive, and no copy of the latency or of the step window. ``make synth`` gave 1,704 cells with 575 registers.
+     - The tick grid kept modulo 2^36 units, the upper halves of local time compared as they arrive, and no copy of the latency or of the step window.
      - 1,900
+     - 1,710
    * - framer and reset synchronizers
      - 44
-     - takes the shared frame and slot decode. ``make synth`` gives 45 cells after this change.
+     - takes the shared frame and slot decode
      - 150
+     - 58
    * - top level
      - 2,962
      - follows from the registers that leave each unit
      - 2,300
+     - 3,546
    * - total
      - 50,583
      -
      - 36,100
+     - 39,247
+
+The figures after the changes come from one ``make synth`` of the whole block, and the synthesis optimizes across units, so a unit's figure can move by a few percent from build to build. The block is under 40,000 cells, with 184 integrated clock gates, but the plan's total of 36,100 is missed by 3,147, mainly in the scheduler, whose time-shared playout was not built, and in the rate estimator. The core clock keeps 79 ps of slack in synthesis and 12 ps in the layout estimate.
 
 The unit figures before the plan add up to 50,586, three more than the report's total, because the report counts some cells twice at unit boundaries.
 

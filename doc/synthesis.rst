@@ -1,7 +1,7 @@
 Beatrice-MCR synthesis
 ======================
 
-The block is synthesized for the ASAP7 platform at its slow corner, from the RVT cells of the SS libraries. The RAM wrapper maps every array over 4,096 bits to the platform's fakeram macros: the jitter buffer to six ``fakeram7_2048x39``, the coefficient table to two by two ``fakeram7_2048x39`` and the timestamp store to one ``fakeram7_128x64``. The port FIFOs stay in flops.
+The block is synthesized for the ASAP7 platform at its slow corner, from the RVT cells of the SS libraries. The RAM wrapper maps every array over 4,096 bits to the platform's fakeram macros: the jitter buffer to six ``fakeram7_2048x39``, the coefficient table to two by two ``fakeram7_2048x39`` and the timestamp store to one ``fakeram7_128x64``. The port FIFOs stay in flops. Every ``bmcr_clock_gate`` becomes the platform's integrated clock gate ``ICGx1_ASAP7_75t_R``, which replaces the hold multiplexers of the register unit's words and counters and of the FIFO entries.
 
 The constraints in ``syn/bmcr.sdc`` define the core clock at 2,604 ps and the bit clock at 40,690 ps as asynchronous groups, and give every data port a minimum and a maximum delay. Resets are not timed before placement, because they are unbuffered until then. The word clock is timed into the bit-clock capture flop from its input delay after the falling edge of ``bclk_i``, and it is cut into the core clock, which samples it through a synchronizer.
 
@@ -15,13 +15,16 @@ The constraints in ``syn/bmcr.sdc`` define the core clock at 2,604 ps and the bi
      - result
    * - standard cells outside the macros
      - fewer than 40,000
-     - 50,583 (missed)
+     - 39,247, of them 184 clock gates
    * - multipliers
      - exactly 2
      - 2, both in the resampler
    * - worst setup slack, core clock
      - 0 ps or more
-     - 53 ps
+     - 79 ps
+   * - worst setup slack, core clock, synthesis estimate of the layout
+     - 0 ps or more
+     - 12 ps
    * - worst setup slack, bit clock
      - 0 ps or more
      - 10,247 ps
@@ -29,7 +32,7 @@ The constraints in ``syn/bmcr.sdc`` define the core clock at 2,604 ps and the bi
      - 0 ps or more
      - 12,315 ps
 
-By unit the largest parts are the scheduler (about 10,100 cells), the ingress (about 8,300), the registers (about 8,000), the four codec ports (about 2,000 each), the rate estimator (about 6,100) and the resampler (about 3,200). About 11,400 of the cells are registers.
+By unit the largest parts are the scheduler (10,130 cells), the ingress (5,743), the rate estimator (5,364), the resampler (3,330), the registers (3,182) and the four codec ports (3,906 together). The unit specification's area plan gives every unit's figure before and after the area work. The synthesis optimizes across units, so the worst path and its slack move from build to build by some tens of picoseconds when unrelated logic changes.
 
 Layout
 ------
