@@ -41,10 +41,10 @@ Layout
 
 The target reads the routed database with extracted parasitics and writes ``$(BUILD)/pnr/report.txt``. A layout passes when every net with two or more terminals is routed, the router reports no DRC violation, and the worst setup and hold slack of each clock is non-negative at both corners. The report also gives the synthesis cell count against the whole-block limit of 40,000. A block past that limit must be laid out at reduced sizes or unit by unit, so its whole-block layout is a trial and is marked as a missed figure. The target fails on a missed figure, and on a missing or unreadable report section.
 
-Whole-block trial
-~~~~~~~~~~~~~~~~~
+Whole-block layout
+~~~~~~~~~~~~~~~~~~
 
-The block at 50,583 cells in synthesis is past the whole-block limit, and no reduced-size or unit-by-unit layout has been built. It was laid out whole as a trial, to find what breaks. It does not count as the release layout. Nothing broke. The macro placer put the ten tall macros side by side along the lower and right edges and the timestamp store near the upper right corner, and the whole run took under four minutes on four cores, synthesis included.
+The block at 39,247 cells in synthesis is under the whole-block limit and is laid out whole. The macro placer puts the ten tall macros side by side along the lower and right edges and the timestamp store near the upper right corner, and the run takes a few minutes on four cores, synthesis included. The figures below come from one run of ``make pnr`` on this RTL.
 
 .. list-table::
    :header-rows: 1
@@ -54,23 +54,23 @@ The block at 50,583 cells in synthesis is past the whole-block limit, and no red
      - result
    * - standard cells after synthesis
      - fewer than 40,000 for a whole-block layout
-     - 50,583 (missed, so this is a trial)
+     - 39,247
    * - logic cells after layout, clock tree and repair buffers included
      -
-     - 56,660 (8,400 um2)
+     - 45,399 (7,104 um2)
    * - tie cells after layout
      -
-     - 1,103
+     - 1,152
    * - fill, decap, tap and end cells
      -
-     - 93,437
+     - 88,492
    * - macros
      -
      - 11 (34,231 um2)
    * - core area
      -
-     - 62,429 um2, 69% used
-   * - unrouted nets, of 59,737
+     - 62,429 um2
+   * - unrouted nets, of 48,500
      - none
      - 0
    * - router DRC violations
@@ -78,19 +78,21 @@ The block at 50,583 cells in synthesis is past the whole-block limit, and no red
      - 0
    * - worst setup slack, core clock, WC and BC
      - 0 ps or more
-     - 321 ps and 689 ps
+     - 288 ps and 933 ps
    * - worst hold slack, core clock, WC and BC
      - 0 ps or more
-     - 39 ps and 12 ps
+     - 34 ps and 16 ps
    * - worst setup slack, bit clock, WC and BC
      - 0 ps or more
-     - 10,093 ps and 10,213 ps
+     - 10,111 ps and 10,230 ps
    * - worst hold slack, bit clock, WC and BC
      - 0 ps or more
-     - 67 ps and 31 ps
+     - 70 ps and 32 ps
 
-The worst setup path of the core clock runs from ``apb_req_i`` to ``apb_rsp_o``, within the 30% of the period that each port's delay leaves. The worst hold paths are flop-to-flop stages with little logic between them in the resampler, the scheduler and the port synchronizers. The flow's own final report gives the same worst setup slack and no slew, capacitance or fanout violation.
+Before the area work the block, then 50,583 cells in synthesis and past the limit, was laid out whole once as a trial with the same settings. It also routed with no DRC violation and met setup and hold at both corners (321 ps and 689 ps of setup slack on the core clock), with 56,660 logic cells after layout.
 
-Layout adds cells to the netlist. The 50,583 cells of synthesis became 56,660 logic cells. Most of the difference is 4,219 buffers (1,883 of them for hold, 351 in the clock tree and 303 at the ports) and about 1,700 more inverters. Note also that ASAP7's only flop with an asynchronous reset has a set pin as well, which the netlist ties high on 5,929 flops. The flow gives each tied pin its own tie cell at floorplan (6,119 were inserted) and merges them during placement, so 1,103 remain.
+In the layout of this RTL the worst setup path of the core clock at WC runs between two bits of the ingress's header register, and at BC from ``apb_req_i`` to ``apb_rsp_o`` within the 30% of the period that each port's delay leaves. The worst hold paths are flop-to-flop stages with little logic between them in the resampler, the scheduler and the port synchronizers. The flow's own final report gives the same worst setup slack and no slew, capacitance or fanout violation.
+
+Layout adds cells to the netlist: the 39,247 cells of synthesis became 45,399 logic cells, mostly buffers for hold, the clock tree and the ports. In the trial before the area work, 4,219 buffers were added (1,883 of them for hold, 351 in the clock tree and 303 at the ports). Note also that ASAP7's only flop with an asynchronous reset has a set pin as well, which the netlist ties high on every such flop. The flow gives each tied pin its own tie cell at floorplan (6,119 were inserted) and merges them during placement, so 1,103 remain.
 
 The equivalence check of the routed netlist against the RTL is not part of ``make pnr``. It was tried once by hand, with the macros compared at their pins, both clocks named and the inner stages of synthesis as hints. It gave no answer within its budget of 20 minutes, nor within 9 minutes in a second run with both resets named, so the routed netlist is not proved. Not run on the layout: the top-level test of the synthesized netlist, the start from unknown values, and a DRC or LVS check of the merged GDS outside the router. The macros have no GDS of their own, so the merged GDS leaves them empty.
