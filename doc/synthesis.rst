@@ -93,6 +93,6 @@ Before the area work the block, then 50,583 cells in synthesis and past the limi
 
 In the layout of this RTL the worst setup path of the core clock at WC runs between two bits of the ingress's header register, and at BC from ``apb_req_i`` to ``apb_rsp_o`` within the 30% of the period that each port's delay leaves. The worst hold paths are flop-to-flop stages with little logic between them in the resampler, the scheduler and the port synchronizers. The flow's own final report gives the same worst setup slack and no slew, capacitance or fanout violation.
 
-Layout adds cells to the netlist: the 39,247 cells of synthesis became 45,399 logic cells, mostly buffers for hold, the clock tree and the ports. In the trial before the area work, 4,219 buffers were added (1,883 of them for hold, 351 in the clock tree and 303 at the ports). Note also that ASAP7's only flop with an asynchronous reset has a set pin as well, which the netlist ties high on every such flop. The flow gives each tied pin its own tie cell at floorplan (6,119 were inserted) and merges them during placement, so 1,103 remain.
+Layout adds cells to the netlist: the 39,247 cells of synthesis became 45,399 logic cells, mostly buffers for hold, the clock tree and the ports. In the trial before the area work, 4,219 buffers were added (1,883 of them for hold, 351 in the clock tree and 303 at the ports). Note also that ASAP7's only flop with an asynchronous reset has a set pin as well, which the netlist ties high on every such flop. The flow gives each tied pin its own tie cell at floorplan and merges them during placement, so 1,152 remain.
 
 The equivalence check of the routed netlist against the RTL is not part of ``make pnr``. It was tried once by hand, with the macros compared at their pins, both clocks named and the inner stages of synthesis as hints. It gave no answer within its budget of 20 minutes, nor within 9 minutes in a second run with both resets named, so the routed netlist is not proved. Not run on the layout: the top-level test of the synthesized netlist, the start from unknown values, and a DRC or LVS check of the merged GDS outside the router. The macros have no GDS of their own, so the merged GDS leaves them empty.
