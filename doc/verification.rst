@@ -306,6 +306,8 @@ Mutation testing
 
 A script draws one-line faults across the RTL units from a fixed seed and a fixed list of operators, and the table of faults, the test that should catch each and its result is kept with it. ``make mutants`` applies each row marked for CI to a copy of the design and runs its test.
 
+The table holds 30 rows, half in control logic. Eleven rows left it when the area work removed their lines, and eleven rows were drawn in their place by the same script and seed. ``make mutants MUTANTS=all`` on this RTL kills 22 rows with their tests. Two rows are proved equivalent by eqy on this RTL (m25, m47) and one is waived with its reason (m21). Five rows survive their tests: m15 (a report for a group other than the one in production), m24 (equivalent by reasoning, not proved), m39 (the look-ahead compare at exactly the tap window), m41 (one stream's alignment record read for another) and m45 (the reset value of the edge time, with one partition left unproved by eqy). The surviving rows are not marked for CI, and every other row is. The table's note on each row gives the reason.
+
 Coverage
 --------
 
@@ -353,7 +355,7 @@ The cover points are concurrent ``cover property`` statements in ``bmcr_tb_cover
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` has not yet completed the whole list in one run within its time limit. The figures below were measured with the models and the report script of ``make coverage`` on seed 1, running the tests in batches and merging their data with ``verilator_coverage``. All 75 tests passed under Verilator, and the figures merge the data of all 75. The cover points were counted in a build in which each packet-kind point still summed the four streams, so the per-stream points have not been counted yet. No line is excluded.
+``make coverage`` has not yet completed the whole list in one run within its time limit, and it does not run in CI. The figures below were taken on the design as it stood before its last merges (the area work on the ingress and the ports' period rule among them), not on the released RTL. The figures below were measured with the models and the report script of ``make coverage`` on seed 1, running the tests in batches and merging their data with ``verilator_coverage``. All 75 tests passed under Verilator, and the figures merge the data of all 75. The cover points were counted in a build in which each packet-kind point still summed the four streams, so the per-stream points have not been counted yet. No line is excluded.
 
 .. list-table::
    :header-rows: 1
