@@ -355,7 +355,7 @@ The cover points are concurrent ``cover property`` statements in ``bmcr_tb_cover
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` has not yet completed the whole list in one run within its time limit, and it does not run in CI. The figures below were taken on the design as it stood before its last merges (the area work on the ingress and the ports' period rule among them), not on the released RTL. The figures below were measured with the models and the report script of ``make coverage`` on seed 1, running the tests in batches and merging their data with ``verilator_coverage``. All 75 tests passed under Verilator, and the figures merge the data of all 75. The cover points were counted in a build in which each packet-kind point still summed the four streams, so the per-stream points have not been counted yet. No line is excluded.
+``make coverage`` has not yet completed the whole list in one run within its time limit, and it does not run in CI. The figures below were taken on the RTL as it stood before the area work and the fault fixes of this release, not on the released RTL. The figures below were measured with the models and the report script of ``make coverage`` on seed 1, running the tests in batches and merging their data with ``verilator_coverage``. All 75 tests passed under Verilator, and the figures merge the data of all 75. The cover points were counted in a build in which each packet-kind point still summed the four streams, so the per-stream points have not been counted yet. No line is excluded.
 
 .. list-table::
    :header-rows: 1
