@@ -131,7 +131,7 @@ module bmcr_tb;
   task automatic time_set(logic [63:0] ns);
     local_now  = {ns, 16'h0000};
     local_edge = $realtime;
-    time_value = local_now;
+    time_value <= local_now;
   endtask
 
   task automatic time_rate_ppm(real ppm);
