@@ -63,7 +63,7 @@ Beatrice-MCR is a synchronous audio networking listener block in SystemVerilog. 
 | `make synth` | synthesis of the whole block for ASAP7 at the slow corner, with its report | no |
 | `make pnr` | synthesis, then layout of the whole block under the OpenROAD flow scripts at the WC and BC corners, with its report | no |
 
-The resampler precision checks need NumPy and SciPy, which the CI script installs from PyPI. The team's synthesis, layout, simulation and equivalence tools, their versions and the step each one runs are listed in `tools/README.rst`.
+`.ci/run` runs the targets marked for CI. On a clean clone on 8 cores it took about 15 minutes: lint and elab a few seconds, test 353 s, formal 114 s, the Verilator build with its first test 296 s and the second test 10 s, and mutants 99 s. The resampler precision checks need NumPy and SciPy, which the CI script installs from PyPI. The team's synthesis, layout, simulation and equivalence tools, their versions and the step each one runs are listed in `tools/README.rst`.
 
 The block is laid out whole, from `syn/config.mk` and `syn/bmcr.sdc`, because synthesis gives fewer than 40,000 standard cells.
 
