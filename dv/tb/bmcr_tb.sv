@@ -28,6 +28,10 @@ module bmcr_tb;
   logic [NumStreams-1:0] tdm_fsync;
   logic [NumStreams-1:0] tdm_sdata;
 
+  // a netlist takes no parameters, and its ports carry the same packed bits
+`ifdef BMCR_NETLIST
+  bmcr_top dut (
+`else
   bmcr_top #(
       .Cfg(bmcr_pkg::BmcrDefaultCfg),
       .apb_req_t(bmcr_pkg::bmcr_apb_req_t),
@@ -35,6 +39,7 @@ module bmcr_tb;
       .axis_req_t(bmcr_pkg::bmcr_axis_req_t),
       .axis_rsp_t(bmcr_pkg::bmcr_axis_rsp_t)
   ) dut (
+`endif
       .clk_i(clk),
       .rst_ni(rst_n),
       .bclk_i(bclk),

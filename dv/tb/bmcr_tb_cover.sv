@@ -489,6 +489,7 @@ module bmcr_tb_cover
 
 endmodule
 
+`ifndef BMCR_NETLIST
 bind bmcr_top bmcr_tb_cover u_cover (
     .clk_i            (clk_i),
     .rst_ni           (core_rst_n),
@@ -519,3 +520,4 @@ bind bmcr_top bmcr_tb_cover u_cover (
     .space            (space),
     .port_ctl         (port_ctl)
 );
+`endif

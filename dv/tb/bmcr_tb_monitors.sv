@@ -188,6 +188,7 @@ module bmcr_budget_counter (
   end
 endmodule
 
+`ifndef BMCR_NETLIST
 bind bmcr_sp_ram bmcr_jb_port_probe #(.Words(Words)) jb_port_probe (.request(req_i));
 bind bmcr_resampler bmcr_tap_probe tap_probe (
     .valid(tap_rd_valid_o),
@@ -203,3 +204,4 @@ bind bmcr_top bmcr_budget_counter budget_counter (
     .clk  (clk_i),
     .rst_n(rst_ni)
 );
+`endif

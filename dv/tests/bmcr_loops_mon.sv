@@ -54,6 +54,7 @@ module bmcr_loops_servo_mon
 
 endmodule
 
+`ifndef BMCR_NETLIST
 bind bmcr_rate_est bmcr_loops_rate_mon loops_rate_mon (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -67,3 +68,4 @@ bind bmcr_servo bmcr_loops_servo_mon loops_servo_mon (
     .ref_meas_valid_i(ref_meas_valid_i),
     .ref_meas_i(ref_meas_i)
 );
+`endif

@@ -269,9 +269,11 @@ endtask
 int unsigned fixes_write_cycles;
 bit fixes_write_watch;
 
+`ifndef BMCR_NETLIST
 always @(posedge clk) begin
   if (fixes_write_watch && dut.u_regs.write === 1'b1) fixes_write_cycles++;
 end
+`endif
 
 task automatic fixes_reset_access(logic [ApbAddrW-1:0] addr, bit write, logic [31:0] wdata,
                                   output logic [31:0] rdata, output int unsigned ready_after);
