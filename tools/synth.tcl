@@ -61,7 +61,7 @@ set_keep_hierarchy -all -across
 set_layout_estimate -figures {derate 0.05}
 read_sdc $sdc
 
-synthesize -removed $out/removed_registers.txt
+synthesize -removed $out/removed_registers.txt -stages $out/stages
 report_results > $out/results.txt
 report_estimate > $out/estimate.txt
 report_memories > $out/memories.txt

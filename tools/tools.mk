@@ -47,3 +47,30 @@ pnr: synth
 
 pnr-report:
 	tools/pnr_report.sh $(BUILD)/pnr $(PNR_FIGURES) $(dir $(PNR_NETLIST))cells.txt
+
+# sign-off of an existing layout (make pnr first): equivalence of the synthesized and routed
+# netlists with the RTL, and gate-level runs of the netlists named in GATE_NETLISTS
+EQUIV_THREADS ?= 2
+EQUIV_BUDGET ?= 1800
+GATE_NETLISTS ?= synthesized routed
+GATE_NETLIST_synthesized = $(BUILD)/synth/$(SYNTH_TOP).v
+GATE_NETLIST_routed = $(BUILD)/pnr/results/asap7/$(SYNTH_TOP)/base/6_final.v
+
+.PHONY: equiv gate-bringup gate-reset-x
+
+equiv:
+	tools/equiv.sh $(BUILD)/equiv $(BUILD)/synth $(BUILD)/pnr $(SYNTH_TOP) "$(SYNTH_DEFINES)" \
+	  $(EQUIV_THREADS) $(EQUIV_BUDGET) $(SYNTH_SOURCES)
+
+gate-bringup gate-reset-x:
+	@status=0; \
+	for netlist in $(GATE_NETLISTS); do \
+	  case $$netlist in \
+	    synthesized) file=$(GATE_NETLIST_synthesized) ;; \
+	    routed) file=$(GATE_NETLIST_routed) ;; \
+	    *) echo "$@: no netlist named $$netlist" >&2; exit 1 ;; \
+	  esac; \
+	  tools/gate_sim.sh $(BUILD)/gate $$netlist $$file $(SEED) \
+	    $(if $(filter gate-bringup,$@),bringup,reset_x) || status=1; \
+	done; \
+	exit $$status
