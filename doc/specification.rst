@@ -285,11 +285,13 @@ Time base
      - pulse
      - servo tick every 125,000 ns
 
-The increment is the last advance of local time that was not a step. An advance that is negative, or differs from the increment by more than one sixteenth of it, is a step. A step pulses ``step_o``, leaves the increment unchanged, invalidates the period until two more edges have been timestamped, and re-anchors the tick grid. The first advance after reset sets the increment and is never a step. ``edge_time_o`` and ``period_o`` hold their values from one edge pulse to the next.
+The increment is the last advance of local time that was not a step. An advance that is negative, or differs from the increment by more than one sixteenth of it, is a step. An advance of 2^24 units (256 ns) or more is also a step, because only the low 24 bits of the advance are subtracted, and the increment of the core clock, about 2.6 ns, lies far below that. A step pulses ``step_o``, leaves the increment unchanged, invalidates the period until two more edges have been timestamped, and re-anchors the tick grid. The first advance after reset sets the increment and is never a step. ``edge_time_o`` and ``period_o`` hold their values from one edge pulse to the next.
 
-A rising edge of the synchronized word clock is timestamped with the registered local time of the cycle in which the edge is detected, minus the mean latency from the pin to that cycle. The latency is L + 1/2 increments, where L is the number of whole cycles between the synchronizer's first flop and the detection cycle, and it is formed by shifts and adds of the increment.
+The local time source is a register on the core clock, so ``time_i`` holds the local time of the rising clock edge that last wrote it, and ``now_o`` presents that value one cycle later. The advance into ``now_o`` is formed from ``time_i`` and ``now_o`` as the new time arrives and is judged in the next cycle, so ``step_o`` pulses in the cycle after the stepped time is registered.
 
-The tick grid is anchored at the first local time after reset or after a step, and ``tick_o`` pulses in the first cycle whose local time has reached the next grid point, which then moves on by 125,000 ns. Because the next grid point never lies more than about one tick from local time, the grid and the samples it is compared with are kept modulo 2^36 of the time unit (about 1.05 ms), and the comparison is made on the sign of their 36-bit difference.
+A rising edge of the synchronized word clock is timestamped with the registered local time of the cycle in which the edge is detected, minus the mean latency from the pin to that cycle. The latency is L + 1/2 increments, where L is the number of whole cycles strictly between the synchronizer's first flop and the detection cycle, and it is formed by shifts and adds of the increment. The synchronizer and the last sample reset high, so a word clock that is high when a core reset is released gives no edge until it has been sampled low. The first advance after reset is judged before any edge can be detected, so the first edge is stamped with that increment.
+
+The tick grid is anchored at the first local time after reset or after a step, and ``tick_o`` pulses in the cycle after the first cycle whose registered local time (``now_o``) has reached the next grid point, which then moves on by 125,000 ns. The cycle of latency is fixed. A tick must not fall on a stepped time, and the step decision on a sample can only be made in the cycle in which that sample is registered, because ``time_i`` arrives late in the cycle and the window comparison follows the subtraction. The servo uses the tick only to pace its updates and never as a time, so the latency adds nothing to its phase error. Because the next grid point never lies more than about one tick from local time, the grid and the samples it is compared with are kept modulo 2^36 of the time unit (about 1.05 ms), and the comparison is made on the sign of their 36-bit difference.
 
 Scheduler
 ---------

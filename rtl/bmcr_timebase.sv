@@ -22,8 +22,10 @@ module bmcr_timebase
   // 64-bit sums are split into 32-bit halves with the carry registered
   // between them, because one 32-bit add takes close to half the cycle
   localparam int unsigned HalfW = 32;
-  localparam int unsigned UpperW = LocalTimeW - HalfW;
-  localparam int unsigned AdvW = 32;
+  // the advance is subtracted over its low 24 bits only, because time_i
+  // arrives late in the cycle; an advance of 256 ns or more is a step
+  localparam int unsigned AdvW = 24;
+  localparam int unsigned UpperW = LocalTimeW - AdvW;
   localparam int unsigned BoundW = AdvW + 1;
   localparam int unsigned ToleranceShift = 4;
   localparam logic [TimeW-1:0] TickUnits = TimeW'(TickNs) << FracW;
@@ -31,8 +33,6 @@ module bmcr_timebase
   // kept modulo 2^36 units
   localparam int unsigned GridW = HalfW + 4;
   localparam int unsigned GridUpperW = GridW - HalfW;
-  localparam int unsigned SettleCycles = 3;
-  localparam int unsigned SettleW = 2;
   localparam int unsigned EdgeCountW = 2;
 
   // registered local time
@@ -53,61 +53,36 @@ module bmcr_timebase
 
   assign now_o = now_q;
 
-  // advance, split at bit 32; the upper halves are compared as the time comes in
-  logic [GridW-1:0] sample_a_q;
-  logic             last_valid_q;
-  logic [  HalfW:0] low_diff;
-  logic             upper_same_q;
-  logic             upper_next_q;
+  // advance, taken as the time comes in: the low bits are subtracted and the
+  // upper bits compared in the cycle before now_q holds the new time
+  logic [  AdvW:0] low_diff;
+  logic [AdvW-1:0] advance_q;
+  logic            advance_borrow_q;
+  logic            advance_valid_q;
+  logic            upper_same_q;
+  logic            upper_next_q;
+  logic            advance_short;
 
-  assign low_diff = {1'b0, now_q[HalfW-1:0]} - {1'b0, sample_a_q[HalfW-1:0]};
-
-  always_ff @(posedge clk_i) begin
-    upper_same_q <= time_i[LocalTimeW-1:HalfW] == now_q[LocalTimeW-1:HalfW];
-    upper_next_q <= time_i[LocalTimeW-1:HalfW] == UpperW'(now_q[LocalTimeW-1:HalfW] + 1'b1);
-  end
-
-  logic [AdvW-1:0] adv_a_q;
-  logic            adv_a_short_q;
-  logic            adv_a_valid_q;
+  assign low_diff = {1'b0, time_i[AdvW-1:0]} - {1'b0, now_q[AdvW-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_valid_q  <= 1'b0;
-      adv_a_valid_q <= 1'b0;
+      advance_valid_q <= 1'b0;
     end else begin
-      last_valid_q  <= now_valid_q;
-      adv_a_valid_q <= now_valid_q && last_valid_q;
+      advance_valid_q <= now_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    adv_a_q       <= low_diff[AdvW-1:0];
-    adv_a_short_q <= low_diff[HalfW] ? upper_next_q : upper_same_q;
-    sample_a_q    <= now_q[GridW-1:0];
+    advance_q        <= low_diff[AdvW-1:0];
+    advance_borrow_q <= low_diff[AdvW];
+    upper_same_q     <= time_i[LocalTimeW-1:AdvW] == now_q[LocalTimeW-1:AdvW];
+    upper_next_q     <= time_i[LocalTimeW-1:AdvW] == UpperW'(now_q[LocalTimeW-1:AdvW] + 1'b1);
   end
 
-  // advance judged against the window of the increment
-  logic [ AdvW-1:0] adv_b_q;
-  logic             adv_b_short_q;
-  logic             adv_b_valid_q;
-  logic [GridW-1:0] sample_b_q;
+  assign advance_short = advance_borrow_q ? upper_next_q : upper_same_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      adv_b_valid_q <= 1'b0;
-    end else begin
-      adv_b_valid_q <= adv_a_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    adv_b_q       <= adv_a_q;
-    adv_b_short_q <= adv_a_short_q;
-    sample_b_q    <= sample_a_q;
-  end
-
-  // step decision
+  // step decision on the advance into now_q
   logic [  AdvW-1:0] increment_q;
   logic [BoundW-1:0] low_bound_q;
   logic [BoundW-1:0] high_bound_q;
@@ -116,10 +91,10 @@ module bmcr_timebase
   logic              step;
   logic              step_q;
 
-  assign in_window = adv_b_short_q
-                  && ({1'b0, adv_b_q} >= low_bound_q)
-                  && ({1'b0, adv_b_q} <= high_bound_q);
-  assign step = adv_b_valid_q && increment_valid_q && !in_window;
+  assign in_window = advance_short
+                  && ({1'b0, advance_q} >= low_bound_q)
+                  && ({1'b0, advance_q} <= high_bound_q);
+  assign step = advance_valid_q && increment_valid_q && !in_window;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,11 +105,11 @@ module bmcr_timebase
       step_q            <= 1'b0;
     end else begin
       step_q <= step;
-      if (adv_b_valid_q && !step) begin
+      if (advance_valid_q && !step) begin
         increment_valid_q <= 1'b1;
-        increment_q       <= adv_b_q;
-        low_bound_q       <= {1'b0, adv_b_q} - {1'b0, adv_b_q >> ToleranceShift};
-        high_bound_q      <= {1'b0, adv_b_q} + {1'b0, adv_b_q >> ToleranceShift};
+        increment_q       <= advance_q;
+        low_bound_q       <= {1'b0, advance_q} - {1'b0, advance_q >> ToleranceShift};
+        high_bound_q      <= {1'b0, advance_q} + {1'b0, advance_q >> ToleranceShift};
       end
     end
   end
@@ -146,12 +121,16 @@ module bmcr_timebase
   // clock edge at which the first synchronizer flop captured it, and the
   // pin edge lies on average half a cycle before that, so half an increment
   // is the whole latency correction
+  // the synchronizer and the last sample reset high, so a word clock that is
+  // high over the release gives no edge until it has been seen low
   logic            wclk_sync;
   logic            wclk_last_q;
   logic            wclk_rise;
   logic [AdvW-1:0] latency;
 
-  bmcr_sync u_wclk_sync (
+  bmcr_sync #(
+      .ResetValue(1'b1)
+  ) u_wclk_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .d_i   (wclk_i),
@@ -175,18 +154,15 @@ module bmcr_timebase
   logic [HalfW-1:0] stamp_low_q;
   logic [HalfW-1:0] stamp_upper_base_q;
   logic             stamp_borrow_q;
-  logic             stamp_valid_q;
   logic [  HalfW:0] stamp_low_diff;
 
-  assign stamp_low_diff = {1'b0, now_q[HalfW-1:0]} - {1'b0, latency};
+  assign stamp_low_diff = {1'b0, now_q[HalfW-1:0]} - {1'b0, HalfW'(latency)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stamp_low_valid_q <= 1'b0;
-      stamp_valid_q     <= 1'b0;
     end else begin
       stamp_low_valid_q <= wclk_rise;
-      stamp_valid_q     <= stamp_low_valid_q;
     end
   end
 
@@ -196,8 +172,7 @@ module bmcr_timebase
     stamp_upper_base_q <= now_q[TimeW-1:HalfW];
   end
 
-  // the timestamp and the period are taken straight from the two halves, and
-  // the edge count waits one more cycle for the step of the same sample
+  // edge pulse, timestamp and period
   logic                        edge_q;
   bmcr_time_t                  edge_time_q;
   logic       [   PeriodW-1:0] period_q;
@@ -215,10 +190,11 @@ module bmcr_timebase
         edge_time_q <= {stamp_upper_base_q - HalfW'(stamp_borrow_q), stamp_low_q};
         period_q    <= stamp_low_q - edge_time_q[PeriodW-1:0];
       end
-      // an edge stamped in the cycle of a step already carries the new time
+      // the stamp in flight during a step was taken on the time before it,
+      // and the one after it on the stepped time, which counts
       if (step) begin
-        edges_since_q <= EdgeCountW'(stamp_valid_q);
-      end else if (stamp_valid_q && edges_since_q != '1) begin
+        edges_since_q <= '0;
+      end else if (stamp_low_valid_q && edges_since_q != '1) begin
         edges_since_q <= edges_since_q + 1'b1;
       end
     end
@@ -233,15 +209,14 @@ module bmcr_timebase
   typedef enum logic [1:0] {
     TickIdle,
     TickUpper,
-    TickSettle,
     TickRun
   } tick_state_e;
 
   tick_state_e                  tick_state_q;
-  logic        [   SettleW-1:0] settle_q;
   logic                         anchor;
   logic                         anchor_q;
   logic        [     GridW-1:0] anchor_time_q;
+  logic        [     GridW-1:0] reach_diff;
   logic                         tick_reached;
   logic                         tick;
   logic                         tick_q;
@@ -252,9 +227,9 @@ module bmcr_timebase
   logic        [       HalfW:0] next_low_sum;
   logic        [     GridW-1:0] next_base;
 
-  // anchor at the first registered time and at the first time after a step,
-  // registered once so that the step compare and the grid sum do not share
-  // a cycle
+  // anchor at the first registered time and at every stepped time; the grid
+  // sum starts from the registered anchor in the next cycle so that it does
+  // not follow the step compare
   assign anchor = (now_valid_q && tick_state_q == TickIdle && !anchor_q) || step;
   assign tick = tick_state_q == TickRun && tick_reached && !step && !anchor_q;
   assign next_base = anchor_q ? anchor_time_q : {next_upper_q, next_low_q};
@@ -263,7 +238,6 @@ module bmcr_timebase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tick_state_q <= TickIdle;
-      settle_q     <= '0;
       tick_q       <= 1'b0;
       anchor_q     <= 1'b0;
     end else begin
@@ -271,28 +245,14 @@ module bmcr_timebase
       anchor_q <= anchor;
       if (anchor_q || tick) begin
         tick_state_q <= TickUpper;
-      end else begin
-        unique case (tick_state_q)
-          TickUpper: begin
-            tick_state_q <= TickSettle;
-            settle_q     <= SettleW'(SettleCycles);
-          end
-          TickSettle: begin
-            settle_q <= settle_q - 1'b1;
-            if (settle_q == '0) begin
-              tick_state_q <= TickRun;
-            end
-          end
-          default: ;
-        endcase
+      end else if (tick_state_q == TickUpper) begin
+        tick_state_q <= TickRun;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (anchor) begin
-      anchor_time_q <= step ? sample_b_q : now_q[GridW-1:0];
-    end
+    anchor_time_q <= now_q[GridW-1:0];
     if (anchor_q || tick) begin
       next_low_q        <= next_low_sum[HalfW-1:0];
       next_carry_q      <= next_low_sum[HalfW];
@@ -303,25 +263,10 @@ module bmcr_timebase
     end
   end
 
-  // grid point reached: low half, then the sign of the high half
-  // the test runs on the sample whose advance is judged in the same cycle,
-  // so that a step never lets the old grid tick on the new time
-  logic [       HalfW:0] reach_low_diff;
-  logic                  reach_borrow_q;
-  logic [GridUpperW-1:0] reach_now_upper_q;
-  logic [GridUpperW-1:0] reach_next_upper_q;
-  logic [GridUpperW-1:0] reach_upper_diff;
-
-  assign reach_low_diff   = {1'b0, sample_a_q[HalfW-1:0]} - {1'b0, next_low_q};
-  assign reach_upper_diff = reach_now_upper_q - reach_next_upper_q - GridUpperW'(reach_borrow_q);
-
-  always_ff @(posedge clk_i) begin
-    reach_borrow_q     <= reach_low_diff[HalfW];
-    reach_now_upper_q  <= sample_a_q[GridW-1:HalfW];
-    reach_next_upper_q <= next_upper_q;
-  end
-
-  assign tick_reached = !reach_upper_diff[GridUpperW-1];
+  // grid point reached, judged on the same sample as the step so that a step
+  // never lets the old grid tick on the new time
+  assign reach_diff = now_q[GridW-1:0] - {next_upper_q, next_low_q};
+  assign tick_reached = !reach_diff[GridW-1];
   assign tick_o = tick_q;
 
 `ifndef SYNTHESIS
@@ -354,6 +299,9 @@ module bmcr_timebase
                    && increment_valid_q |->
                    tick_spacing >= TickUnits - TimeW'(increment_q)
                    && tick_spacing <= TickUnits + TimeW'({increment_q, 1'b0}));
+
+  a_tick_not_on_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tick_o |-> !step_o);
 
   a_edge_pulse :
   assert property (@(posedge clk_i) edge_o |=> !edge_o);
