@@ -251,8 +251,8 @@ The period rule of the codec ports, the clock gates of the ports and the registe
    * - C4
      - A ``FREQ_LIMIT`` above about 3,906 ppm lets the servo drive the word clock so far that no period passes the scheduler's check, and no measurement returns.
      - minor
-     - Not fixed. The interface states the limit, and nothing saturates the register.
-     - none
+     - Fixed. ``FREQ_LIMIT`` acts and reads as at most 0x00F0_0000 (about 3,662 ppm), at which a word clock from a synthesizer up to 100 ppm off still passes the period check, one core cycle of timestamp error included.
+     - ``freq_limit_max``, ``freq_limit_max_minus``
    * - C5
      - A run-time commit that changes the channel count or rate of a playing stream would never reach the port, which takes them only at the period start that enables it.
      - major

@@ -294,7 +294,7 @@ Global registers
    * - 0x058
      - ``FREQ_LIMIT``
      - RW
-     - frequency word limit, 2^-32
+     - frequency word limit, 2^-32. A value above 0x00F0_0000 (15,728,640, about 3,662 ppm) acts and reads as 0x00F0_0000
    * - 0x05C
      - ``CODEC_LATENCY``
      - RW

@@ -37,6 +37,9 @@ module bmcr_regs
   localparam int unsigned CoefHighW = CoefWordW - ApbDataW;
   localparam int unsigned GlobalIrqW = 2;
   localparam logic [ApbDataW-1:0] IdValue = 32'h424D_4352;
+  // above this frequency limit the word clock could be driven out of the
+  // scheduler's period check, which would stop every reference measurement
+  localparam logic [ApbDataW-1:0] FreqLimitMax = 32'h00F0_0000;
   localparam int unsigned WordLsb = 2;
   localparam int unsigned StreamWordW = 4;
   localparam int unsigned StreamWords = 2 ** StreamWordW;
@@ -231,6 +234,7 @@ module bmcr_regs
   logic [CoefAddrW-1:0] coef_index_q;
   logic [CoefWordW-1:0] coef_hold_q;
   logic [ApbDataW-1:0] loop_words[LoopWords];
+  logic [ApbDataW-1:0] freq_limit;
   bmcr_loop_ctl_t loop;
   bmcr_stream_ctl_t shadow[NumStreams];
   bmcr_stream_ctl_t active[NumStreams];
@@ -374,7 +378,7 @@ module bmcr_regs
       RegUnlockThreshold: read_data = loop_words[3];
       RegLockCount: read_data = loop_words[4];
       RegHoldoverTicks: read_data = loop_words[5];
-      RegFreqLimit: read_data = loop_words[6];
+      RegFreqLimit: read_data = freq_limit;
       RegCodecLatency: read_data = loop_words[WordCodecLatency];
       RegRateShifts: read_data = loop_words[7];
       RegFillShifts: read_data = loop_words[8];
@@ -531,6 +535,8 @@ module bmcr_regs
     );
   end
 
+  assign freq_limit = loop_words[6] > FreqLimitMax ? FreqLimitMax : loop_words[6];
+
   assign loop.acq_kp_shift = loop_words[0][ShiftW-1:0];
   assign loop.acq_ki_shift = loop_words[0][ShiftKiLsb+:ShiftW];
   assign loop.trk_kp_shift = loop_words[1][ShiftW-1:0];
@@ -539,7 +545,7 @@ module bmcr_regs
   assign loop.unlock_threshold = loop_words[3];
   assign loop.lock_count = loop_words[4][7:0];
   assign loop.holdover_ticks = loop_words[5][15:0];
-  assign loop.freq_limit = loop_words[6];
+  assign loop.freq_limit = freq_limit;
   assign loop.rate_kp_shift = loop_words[7][ShiftW-1:0];
   assign loop.rate_ki_shift = loop_words[7][ShiftKiLsb+:ShiftW];
   assign loop.fill_kp_shift = loop_words[8][ShiftW:0];

@@ -10,6 +10,7 @@
 #define BMCR_BUF_WORDS 12288u
 #define BMCR_COEF_WORDS 4096u
 #define BMCR_ID_VALUE 0x424D4352u
+#define BMCR_FREQ_LIMIT_MAX 0x00F00000u
 
 /* global registers */
 #define BMCR_ID_OFFSET 0x000u

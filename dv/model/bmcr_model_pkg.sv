@@ -28,6 +28,9 @@ package bmcr_model_pkg;
   localparam logic [ApbAddrW-1:0] AddrServoFreq = 12'h070;
   localparam logic [ApbAddrW-1:0] AddrServoPhaseError = 12'h074;
 
+  // FREQ_LIMIT acts and reads as this value when it is written above it
+  localparam bit [31:0] FreqLimitMax = 32'h00F0_0000;
+
   // stream register offsets
   localparam logic [ApbAddrW-1:0] StreamAddrBase = 12'h100;
   localparam logic [ApbAddrW-1:0] StreamAddrStride = 12'h040;
@@ -637,6 +640,10 @@ package bmcr_model_pkg;
         AddrServoFreq, AddrServoPhaseError: begin
           data  = '0;
           known = loops_ran ? '0 : '1;
+        end
+        AddrFreqLimit: begin
+          data = loop_regs[addr];
+          if (data > FreqLimitMax) data = FreqLimitMax;
         end
         default: begin
           if (loop_regs.exists(addr)) data = loop_regs[addr];

@@ -1,4 +1,5 @@
-// word-clock period bounds, late edges and an APB transfer across a core reset
+// word-clock period bounds, late edges, an APB transfer across a core reset and the largest
+// FREQ_LIMIT
 
 // frame-sync monitor of port 0: every high run must be one bit long, and the rising edges of a
 // running port come at least one frame apart. A codec that frames on the rising edge of the frame
@@ -351,12 +352,102 @@ task automatic test_apb_reset_access();
         "apb_reset_access: SERVO_ACQ 0x%08h after the second reset, default 0x%08h", data, original));
 endtask
 
+// freq_limit_max: FREQ_LIMIT written far above its largest value, with a reference talker whose
+// clock runs further off than that value. FREQ_LIMIT must act and read as 0x00F0_0000 (the
+// Beatrice-MCR interface, section Registers), the servo saturates there, and the word clock it
+// drives must keep passing the scheduler's period check, so the reference measurements go on and
+// the servo never enters holdover. Without the saturation the servo follows the talker past about
+// 3,900 ppm, the measurements stop and holdover follows within HOLDOVER_TICKS.
+localparam logic [31:0] FixesFreqLimitMax = 32'h00F0_0000;
+localparam real FixesTalkerPpm = 4500.0;
+localparam real FixesSaturateUs = 15_000.0;
+localparam real FixesWindowUs = 20_000.0;
+localparam int unsigned FixesWindowMeasurements = 100;
+
+task automatic fixes_expect_freq_limit(logic [31:0] value, logic [3:0] strb, logic [31:0] expected);
+  apb_write(RegFreqLimit, value, strb);
+  apb_expect(RegFreqLimit, expected, '1, $sformatf("FREQ_LIMIT after 0x%08h with strobes %b",
+                                                   value, strb));
+endtask
+
+task automatic test_freq_limit_max(real sign);
+  string what;
+  realtime waited;
+  int unsigned first_word;
+  int unsigned first_record;
+  int unsigned records;
+  int unsigned saturated;
+  logic signed [FreqW-1:0] largest;
+  logic signed [FreqW-1:0] limit_word;
+  logic signed [FreqW-1:0] word;
+  what = $sformatf("freq_limit_max at %0.0f ppm", sign * FixesTalkerPpm);
+  watchdog_cycles = 64'd40_000_000;
+  timing_defaults();
+  global_cfg.freq_limit = 32'hFFFF_FFFF;
+  timing_reference(0, 16, 0, 192, 48, 400_000);
+  talker_cfg[0].drift_ppm = sign * FixesTalkerPpm;
+  port_mode[0] = PortUnchecked;
+  timing_silent_rest();
+  bmcr_loops_mon_pkg::clear();
+  bringup(0);
+
+  // reads: a value above the largest acts as the largest, whole words and single lanes
+  apb_expect(RegFreqLimit, FixesFreqLimitMax, '1, "FREQ_LIMIT after 0xFFFFFFFF");
+  fixes_expect_freq_limit(FixesFreqLimitMax + 1, 4'hF, FixesFreqLimitMax);
+  fixes_expect_freq_limit(FixesFreqLimitMax, 4'hF, FixesFreqLimitMax);
+  fixes_expect_freq_limit(FixesFreqLimitMax - 1, 4'hF, FixesFreqLimitMax - 1);
+  fixes_expect_freq_limit(32'h8000_0000, 4'h8, FixesFreqLimitMax);
+  fixes_expect_freq_limit(32'h0000_0000, 4'h8, FixesFreqLimitMax - 1);
+  fixes_expect_freq_limit(32'h0001_0000, 4'h4, 32'h0001_FFFF);
+  fixes_expect_freq_limit(32'h7FFF_FFFF, 4'hF, FixesFreqLimitMax);
+
+  // the servo saturates at the largest value
+  largest = FixesFreqLimitMax;
+  limit_word = sign > 0.0 ? largest : -largest;
+  start_talkers(1'b0);
+  timing_watch_start();
+  waited = $realtime;
+  while (timing_us_since(waited) < FixesSaturateUs &&
+         (timing_word_value.size() == 0 || timing_word_value[$] != limit_word))
+    wait_us(100.0);
+  check(timing_word_value.size() > 0 && timing_word_value[$] == limit_word, $sformatf(
+        "%s: no frequency word at %0d within %0.0f us", what, limit_word, FixesSaturateUs));
+  note($sformatf("%s: word at the limit %0.1f us after the talkers started", what,
+                 timing_us_since(waited)));
+
+  // measurements go on with the servo held at the limit
+  first_word = timing_word_value.size();
+  first_record = bmcr_loops_mon_pkg::ref_records.size();
+  wait_us(FixesWindowUs);
+  records = bmcr_loops_mon_pkg::ref_records.size() - first_record;
+  saturated = 0;
+  for (int unsigned i = first_word; i < timing_word_value.size(); i++) begin
+    word = timing_word_value[i];
+    if (word == limit_word) saturated++;
+    check(word <= largest && word >= -largest, $sformatf(
+          "%s: frequency word %0d beyond the largest FREQ_LIMIT", what, word));
+  end
+  note($sformatf(
+       "%s: %0d reference measurements and %0d of %0d words at the limit in %0.0f us", what,
+       records, saturated, timing_word_value.size() - first_word, FixesWindowUs));
+  check(records >= FixesWindowMeasurements, $sformatf(
+        "%s: %0d reference measurements in %0.0f us with the servo at the limit, expected %0d or more",
+        what, records, FixesWindowUs, FixesWindowMeasurements));
+  check(timing_holdover_rise.size() == 0, $sformatf("%s: the servo entered holdover", what));
+  check(saturated > 0, $sformatf("%s: no word at the limit in the window", what));
+  timing_watch_run = 1'b0;
+  stop_talkers();
+  note($sformatf("figure %s %0d measurements in %0.0f us", what, records, FixesWindowUs));
+endtask
+
 task automatic tests_fixes_run(input string name, output bit found);
   found = 1'b1;
   case (name)
     "period_bounds": test_period_bounds();
     "wclk_late_one": test_wclk_late_one();
     "apb_reset_access": test_apb_reset_access();
+    "freq_limit_max": test_freq_limit_max(1.0);
+    "freq_limit_max_minus": test_freq_limit_max(-1.0);
     default: found = 1'b0;
   endcase
 endtask
