@@ -95,4 +95,64 @@ In the layout of this RTL the worst setup path of the core clock at WC runs betw
 
 Layout adds cells to the netlist: the 39,247 cells of synthesis became 45,399 logic cells, mostly buffers for hold, the clock tree and the ports. In the trial before the area work, 4,219 buffers were added (1,883 of them for hold, 351 in the clock tree and 303 at the ports). Note also that ASAP7's only flop with an asynchronous reset has a set pin as well, which the netlist ties high on every such flop. The flow gives each tied pin its own tie cell at floorplan and merges them during placement, so 1,152 remain.
 
-The equivalence check of the routed netlist against the RTL is not part of ``make pnr``. It was tried once by hand, with the macros compared at their pins, both clocks named and the inner stages of synthesis as hints. It gave no answer within its budget of 20 minutes, nor within 9 minutes in a second run with both resets named, so the routed netlist is not proved. Not run on the layout: the top-level test of the synthesized netlist, the start from unknown values, and a DRC or LVS check of the merged GDS outside the router. The macros have no GDS of their own, so the merged GDS leaves them empty.
+Sign-off checks
+~~~~~~~~~~~~~~~
+
+Three targets check the netlists of an existing layout and run after ``make pnr`` in the same build folder. They are not part of ``make pnr`` and are not run in CI.
+
+``make equiv`` proves the synthesized netlist and the routed netlist equal to the RTL, each in one proof of the whole block. The reference is the RTL as synthesis reads it, with the same defines, so the RAM and clock-gate wrappers hold the platform's macros and integrated clock gates. The eleven macros are compared at their pins. The inner stages of the synthesis run serve as hints, and the layout must have been made from the netlist of that run. The routed netlist is the flow's final netlist as written, with its hold and repair buffers, resized cells, tie cells and clock tree. Fill, tap and decap cells are not in that netlist. Both clocks are named. Because there are two of them the proofs run with the control rule off, which means that they check neither glitches on clocks and resets nor the clock-domain crossings. Registers are matched freely rather than one to one, every power-up state of the netlist must behave as some power-up state of the RTL, and an x of the RTL may be taken as any value, because the reference has x where a read can pass the end of an array. Each proof has a wall budget of 30 minutes, and a proof that gives no answer fails the target. The block was proved whole, so no unit was proved apart.
+
+Two faults were planted in copies of the routed netlist to see the check fail. With the inverter before the output buffer of ``irq_o`` replaced by a buffer, the checker reported the netlists different at ``irq_o`` (exit 1) after 10 minutes. With one AND gate of the rate estimator replaced by an OR gate, it gave no answer within a 15-minute budget (exit 2). Either result fails the target, but a fault deep in the logic may end without a counterexample.
+
+``make gate-bringup`` runs the top-level test ``bringup`` on the synthesized and on the routed netlist. The platform's RVT cell models are simulated in four states without timing, and the macros are simulated with the behavioural models in ``dv/gate``, whose read data is valid for one cycle after a read, as in the RTL model of the RAM wrapper. With ``BMCR_NETLIST`` defined the testbench instantiates the netlist and leaves out its binds into the RTL (cover points, port-budget probes and loop monitors). The test's own checks at the ports all run, while assertions inside the RTL do not exist in a netlist.
+
+``make gate-reset-x`` starts each netlist with every flop, latch and macro word unknown and no random start. Both resets are asserted from time zero, for 20 core cycles and 4 bit-clock cycles. The inputs are idle apart from a running word clock at 48 kHz, a counting local time and one APB read of ``ID``, which must return its value. From the release of each reset the test checks that the control outputs are known (neither x nor z) at every edge opposite to the one that launches them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outputs
+     - sampled at
+     - cycles checked
+   * - ``irq_o``, ``apb_rsp_o``, ``axis_rsp_o``, ``synth_freq_valid_o``
+     - falling edge of ``clk_i``
+     - 40,000 core cycles
+   * - ``tdm_fsync_o``, ``tdm_sdata_o``
+     - rising edge of ``bclk_i``
+     - at least 2,048 bit-clock cycles (2,557 as the test ends)
+
+The figures below were measured on the RTL of commit 0da4d92, from one run of ``make pnr`` followed by each target with seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - requirement
+     - result
+   * - synthesized netlist equal to the RTL
+     - ``make equiv``
+     - proved
+     - equivalent in 178 s, 32,107 compare points, none open
+   * - routed netlist equal to the RTL
+     - ``make equiv``
+     - proved
+     - equivalent in 161 s, 32,107 compare points, none open
+   * - ``bringup`` on the synthesized netlist
+     - ``make gate-bringup``
+     - passes
+     - pass, 9,614 checks and no failure over 2,386 us, in 235 s
+   * - ``bringup`` on the routed netlist
+     - ``make gate-bringup``
+     - passes
+     - pass, 9,614 checks and no failure over 2,386 us, in 179 s
+   * - control outputs known after reset from unknown values, synthesized netlist
+     - ``make gate-reset-x``
+     - every cycle checked
+     - known in all 40,000 core and 2,557 bit-clock cycles
+   * - the same, routed netlist
+     - ``make gate-reset-x``
+     - every cycle checked
+     - known in all 40,000 core and 2,557 bit-clock cycles
+
+No control output stayed unknown, so no flop, latch, clock gate or RAM output was found that leaves reset unknown. Not run on the layout: a simulation with the extracted delays, and a DRC or LVS check of the merged GDS outside the router. The macros have no GDS of their own, so the merged GDS leaves them empty.

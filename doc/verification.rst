@@ -27,8 +27,13 @@ Testbenches
    * - time base
      - ``bmcr_timebase_tb``
      - the time base with a local time source on the core clock (64-bit ns and 16 fraction bits, advanced by a rate-corrected increment near 2.604 ns, with rate changes and steps) and a word clock asynchronous to the core clock, compressed to half periods of 24 to 4,010 cycles, against a model of the unit's rules
+   * - netlist start from unknown values
+     - ``bmcr_reset_x_tb``
+     - the synthesized or routed netlist with idle inputs, a running word clock and one APB read, started with every flop and macro word unknown and checked for unknown control outputs after reset (the synthesis document gives the figures)
 
 The model packages are ``bmcr_model_pkg`` (registers, commit checks, the ingress rules, rings and counters), ``bmcr_resampler_model_pkg`` (the resampler's arithmetic, bit-exact) and ``bmcr_loop_model_pkg`` (the servo and rate loops, bit-exact, with linear loop theory for their responses).
+
+The top-level testbench also runs on a netlist when ``BMCR_NETLIST`` is defined. It then instantiates ``bmcr_top`` without parameters and leaves out every bind and hierarchical reference into the RTL, and the fakeram macros are simulated with the models in ``dv/gate``. Only ``bringup`` is run that way.
 
 Two monitors are bound to the servo and the rate estimator and record every measurement at their ports (``ref_meas_i``, ``rate_meas_i``) for the top-level loop tests.
 

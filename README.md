@@ -62,6 +62,9 @@ Beatrice-MCR is a synchronous audio networking listener block in SystemVerilog. 
 | `make mutants` | the mutant rows marked for CI | yes |
 | `make synth` | synthesis of the whole block for ASAP7 at the slow corner, with its report | no |
 | `make pnr` | synthesis, then layout of the whole block under the OpenROAD flow scripts at the WC and BC corners, with its report | no |
+| `make equiv` | after `make pnr`: equivalence of the synthesized and the routed netlist with the RTL, one whole-block proof each | no |
+| `make gate-bringup` | after `make pnr`: the `bringup` test on the synthesized and the routed netlist with the cell models | no |
+| `make gate-reset-x` | after `make pnr`: each netlist started from unknown values, through reset, checking that every control output is known | no |
 
 `.ci/run` runs the targets marked for CI. On a clean clone on 8 cores it took about 15 minutes: lint and elab a few seconds, test 353 s, formal 114 s, the Verilator build with its first test 296 s and the second test 10 s, and mutants 99 s. The resampler precision checks need NumPy and SciPy, which the CI script installs from PyPI. The team's synthesis, layout, simulation and equivalence tools, their versions and the step each one runs are listed in `tools/README.rst`.
 
@@ -89,6 +92,9 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | layout: worst setup slack, core clock, WC and BC | 0 ps or more | 288 ps and 933 ps | `make pnr` |
 | layout: worst hold slack, core clock and bit clock, WC | 0 ps or more | 34 ps and 70 ps | `make pnr` |
 | layout: worst hold slack, core clock and bit clock, BC | 0 ps or more | 16 ps and 32 ps | `make pnr` |
+| synthesized and routed netlists equal to the RTL | proved | both equivalent, one whole-block proof each (178 s and 161 s), with the control rule off, so glitches and clock-domain crossings are not checked, on the RTL of commit 0da4d92 | `make equiv` |
+| `bringup` on the synthesized and routed netlists | passes | pass on both, 9,614 checks, no failure, on the RTL of commit 0da4d92 | `make gate-bringup` |
+| control outputs known after reset from unknown values | every cycle checked | known on both netlists in all 40,000 core and 2,557 bit-clock cycles after reset release, on the RTL of commit 0da4d92 | `make gate-reset-x` |
 | formal proofs | every proof passes | 7 of 7 (3 unbounded, 4 bounded, depths in the verification document) | `make formal` |
 | line and branch coverage of the RTL | 90 % each | 98.3 % and 97.4 %, all 43 cover points hit, measured in batches on the RTL before the area work and the fault fixes, not on this release | `make coverage` in batches |
 | mutants | every row killed, proved equivalent or waived (at most two) | 22 killed, 2 proved equivalent, 1 waived, 5 surviving of 30 | `make mutants MUTANTS=all` |
@@ -109,5 +115,5 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - Mutants m15, m24, m39, m41 and m45 survive their tests and are not in CI. m24 is equivalent by reasoning but not proved, and m45 is left with one partition unproved by the equivalence checker.
 - `make coverage` is not in CI: the whole list under Verilator needs 40 minutes to two hours of CPU time, mainly because the top-level testbench simulates only 55 to 160 us a second there. The coverage figures above were measured in batches on the RTL before the area work and the fault fixes, not on this release's RTL, and the tests listed as known failures are not excused by the coverage runner.
 - Timestamps one group apart or closer at a ratio above one (96 and 192 kHz with short packets) do not each give a measurement: a timestamp passed in a group that already holds a record is dropped.
-- Layout: the routed netlist has no equivalence check (two runs by hand gave no answer), no gate-level test and no start from unknown values. No DRC or LVS of the merged GDS was run outside the router. The hold margin at the BC corner is 16 ps.
+- Layout: `make equiv` proves the synthesized and routed netlists equal to the RTL with the control rule off, so glitches on clocks and resets and the clock-domain crossings are not checked by the proof. `make gate-bringup` and `make gate-reset-x` pass on both netlists in simulations without timing. Not run: a simulation with the extracted delays, any gate-level test other than `bringup` and the start from unknown values, and a DRC or LVS check of the merged GDS outside the router. The hold margin at the BC corner is 16 ps.
 - The block has not been released: the known issues above stand against release 1.0.
