@@ -294,6 +294,16 @@ function automatic stream_cfg_t review_random_cfg(int unsigned s, output bit rat
   return cfg;
 endfunction
 
+// The reference plays sample codes for the integrity check, and a resampled stream plays random
+// samples. The outputs of a code ramp fit many read positions near the true one, so the model's
+// position tracking can follow a wrong one once the ratio moves, and random samples fit only the
+// true position. The payloads change while the block is disabled, before any packet that the next
+// enable lets in is sent.
+function automatic void review_payloads(int unsigned reference);
+  for (int unsigned s = 0; s < NumStreams; s++)
+    talker_cfg[s].payload = s == reference ? PayloadCode : PayloadRandom;
+endfunction
+
 // commit_random: random enable commits and COMMITs of several streams against the model
 task automatic test_commit_random();
   stream_cfg_t cfg;
@@ -311,7 +321,6 @@ task automatic test_commit_random();
     stream_cfg[s] = stream_on(ReviewChannels[s], Rate48k, 3072 * s, 192, 48, 6, 400_000);
     talker_cfg[s] = talker_default(s == 0 ? PayloadCode : PayloadRandom, 6, 32'(rng.next()));
   end
-  for (int unsigned s = 0; s < NumStreams; s++) talker_cfg[s].payload = PayloadCode;
   errors_model.reset();
   review_mark_commit();
   bringup(0);
@@ -326,12 +335,13 @@ task automatic test_commit_random();
       // enable commit of all four with a new reference
       for (int unsigned s = 0; s < NumStreams; s++) port_mode[s] = PortUnchecked;
       errors_write(RegCtrl, {26'd0, 2'(reference), 4'd0});
+      reference = rng.below(NumStreams);
+      review_payloads(reference);
       wait_us(150.0);
       for (int unsigned s = 0; s < NumStreams; s++) begin
         cfg = review_random_cfg(s, rate_three);
         review_shadow(s, cfg, rate_three);
       end
-      reference = rng.below(NumStreams);
       errors_write(RegCtrl, {26'd0, 2'(reference), 4'd1});
       review_mark_commit();
       named = 4'hF;

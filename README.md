@@ -102,7 +102,6 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - `fill_offset`, `fill_offset_minus`: after the network delay moves by ten frames the fill stays 7.25 samples over or 10.6 under its target, because the fill loop's trim is limited to `FILL_LIMIT` (at most 1.57 samples at 48 kHz) and the stream keeps its presentation time. Fill within +/-2 samples holds only while the network delay stays near the one at the stream's start.
 - `unit_timebase_reset`, `unit_timebase_random`: the time base pulses a false word-clock edge about three cycles after a core reset released with the word clock high, and stamps the first rise after a reset up to half an increment late.
 - `unit_timebase_tick`: the servo tick comes three cycles after the first cycle whose local time reaches the grid point, where the specification names that cycle.
-- `commit_random`: after one stream's ring shrinks by a commit, resampled streams that the commit did not touch play a few single wrong frames. The cause is not found.
 - `period_bounds`: after its rounds of word-clock periods shorter than 512 bit clocks, in which the next edge is held off so that the count wraps, the reference later ramps down and realigns. The likely cause, a report of a period that a wrap started being paired with the last edge's timestamp, is not proven.
 - `unit_rate_overshoot`: with each unit test run as a process of its own, the drawn stimulus changed and one stream's ratio ends 0.8 ppm from the model's, outside the test's 0.5 ppm tolerance. Not analysed.
 - Review findings not fixed (the design review document has each): lock runs of the servo survive a change of reference, a realignment and holdover (C8); a measurement record across a change of reference has no defined output (C9); `FILL` runs one period ahead of the fill loop's use of it (C10); the rate estimator takes the frame period when a measurement starts (C3); `FREQ_LIMIT` above about 3,906 ppm stops the measurements (C4).
