@@ -276,8 +276,8 @@ The period rule of the codec ports, the clock gates of the ports and the registe
    * - C9
      - A measurement record made before a change of reference and reported after it has no defined output.
      - major
-     - Not fixed.
-     - none
+     - A record keeps the role its stream had when it was made, and its measurement is sent only if the stream still has that role when the measurement is finished. Otherwise it is dropped and counted nowhere (the unit specification, Measurement records).
+     - ``unit_sched_meas_role``
    * - C10
      - ``FILL`` takes its sample when the record is made, so it runs one period ahead of the fill loop and shows a sample the loop never uses when the group is then missed.
      - minor

@@ -470,6 +470,8 @@ A stream holds one record per group, and the rate estimator takes one measuremen
 
 The queue is popped at most once per frame, so timestamps one frame apart or closer are not all seen.
 
+A record keeps the role that its stream had when the record was made. When its measurement is finished, it goes to ``ref_meas_o`` only if it was made by the reference and its stream is still ``global_ctl_i.ref_select``, and to ``rate_meas_o`` only if it was made by a resampled stream that is still not selected. A record made before a change of ``ref_select`` and finished after it is therefore dropped, and no event or counter records the drop. Both streams concerned pop their heads unused until they take their new roles, so after a change each stream's measurements resume with its first record in the new role.
+
 A report gives a measurement, and an aligning frame a verdict, only if a word-clock edge was timestamped fewer than 256 core cycles before the report and ``period_i`` lies within 1/256 of the nominal 20,833.33 ns (1,365,333,333 in units of 2^-16 ns). A report that follows its edge by more, such as a start at the wrap of the bit count, or a period ended by a moved edge, drops the record, so a single odd period leaves the loops alone and a lasting shift reaches them from the next period on.
 
 Fill

@@ -120,6 +120,8 @@ Tests
      - bit-exact frequency words, responses against linear loop theory for 125 us and 1 ms measurement periods, lock qualified over ticks with measurements at any spacing (``unit_servo_lock_ticks``), lock time from 100 ppm at 125 us and 1 ms measurement periods, holdover, steps, realignment, clamps
    * - ``unit_rate_*``
      - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium, fill errors of +/-10 samples at the reset gains against the fill loop's theory (``unit_rate_fill_plus10``, ``unit_rate_fill_minus10``), the fill taken from the record and never from the status (``unit_rate_fill_record``), overshoots up to four samples at every rate (``unit_rate_overshoot``)
+   * - ``unit_sched_meas_role``
+     - the measurement sequencer of the scheduler with a record of each stream made under each reference selection and finished under each: a record goes to ``ref_meas_o`` only if it was made by the reference and its stream is still selected, to ``rate_meas_o`` only if it was made by a resampled stream that is still not selected, and is dropped otherwise, with the departure at the reported edge
    * - ``unit_timebase_edges``
      - thousands of word-clock rises at random phases while ``edge_time_o`` wraps at 2^48 ns, every output checked every cycle. A timestamp must equal T[k] + inc/2 within two units, where T[k] is the local time registered at the edge at which the synchronizer's first flop first sees the rise, and lie within half an increment of the pin's own time, with a mean error near zero
    * - ``unit_timebase_reset``, ``unit_timebase_reset_low``

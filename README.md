@@ -104,7 +104,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - `unit_timebase_tick`: the servo tick comes three cycles after the first cycle whose local time reaches the grid point, where the specification names that cycle.
 - `period_bounds`: after its rounds of word-clock periods shorter than 512 bit clocks, in which the next edge is held off so that the count wraps, the reference later ramps down and realigns. The likely cause, a report of a period that a wrap started being paired with the last edge's timestamp, is not proven.
 - `unit_rate_overshoot`: with each unit test run as a process of its own, the drawn stimulus changed and one stream's ratio ends 0.8 ppm from the model's, outside the test's 0.5 ppm tolerance. Not analysed.
-- Review findings not fixed (the design review document has each): lock runs of the servo survive a change of reference, a realignment and holdover (C8); a measurement record across a change of reference has no defined output (C9); `FILL` runs one period ahead of the fill loop's use of it (C10); the rate estimator takes the frame period when a measurement starts (C3); `FREQ_LIMIT` above about 3,906 ppm stops the measurements (C4).
+- Review findings not fixed (the design review document has each): lock runs of the servo survive a change of reference, a realignment and holdover (C8); `FILL` runs one period ahead of the fill loop's use of it (C10); the rate estimator takes the frame period when a measurement starts (C3); `FREQ_LIMIT` above about 3,906 ppm stops the measurements (C4).
 - Mutants m15, m24, m39, m41 and m45 survive their tests and are not in CI. m24 is equivalent by reasoning but not proved, and m45 is left with one partition unproved by the equivalence checker.
 - `make coverage` is not in CI: the whole list under Verilator needs 40 minutes to two hours of CPU time, mainly because the top-level testbench simulates only 55 to 160 us a second there. The coverage figures above were measured in batches on the RTL before the area work and the fault fixes, not on this release's RTL, and the tests listed as known failures are not excused by the coverage runner.
 - Timestamps one group apart or closer at a ratio above one (96 and 192 kHz with short packets) do not each give a measurement: a timestamp passed in a group that already holds a record is dropped.
