@@ -281,8 +281,8 @@ The period rule of the codec ports, the clock gates of the ports and the registe
    * - C10
      - ``FILL`` takes its sample when the record is made, so it runs one period ahead of the fill loop and shows a sample the loop never uses when the group is then missed.
      - minor
-     - Not fixed. The interface's ``FILL`` text gives the sampling point.
-     - ``fill_settle``
+     - Stated, not changed, to keep the scheduler's area. The interface's ``FILL`` text and the unit specification (Fill) say that the sample shows from the frame that records it, one period before the fill loop takes it, and that a sample whose group is lost or whose measurement is dropped shows but is never used.
+     - ``fill_settle``, ``fill_offset`` (every ``FILL`` read equals the fill of the newest record or of the one on its way)
    * - C11
      - The interface gave the nominal frame period for departures while the scheduler uses the measured period divided by the frames of a group.
      - minor

@@ -477,9 +477,9 @@ A report gives a measurement, and an aligning frame a verdict, only if a word-cl
 Fill
 ~~~~
 
-The fill of a stream is ``commit_index * 2^16 - floor(n * 2^16)`` for the read position n (i of the reference, x of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in every frame that records a measurement, from the commit index as the frame is prepared and the read position of that frame before its advance. The record carries the sample to ``ref_meas_o.fill`` or ``rate_meas_o.fill``, and the rate estimator's fill loop uses ``rate_meas_o.fill``.
+The fill of a stream is ``commit_index * 2^16 - floor(n * 2^16)`` for the read position n (i of the reference, x of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in every frame that records a measurement, from the commit index as the frame is prepared and the read position of that frame before its advance. The record carries the sample to ``ref_meas_o.fill`` or ``rate_meas_o.fill``, and the rate estimator's fill loop uses ``rate_meas_o.fill``. A talker's timestamped index is the first index of its packet, and the commit index moves by a whole packet within the few hundred core cycles that the packet's writes take. The sample of a resampled stream is therefore nearly always a whole number of packets minus the overshoot, so it moves in steps of ``PACKET_FRAMES``, and a ``FILL_TARGET`` between two such values is reached only as the mean of the samples.
 
-``status_o[s].fill`` holds the latest sample of stream s and is zero while the stream is not playing. ``status_o[s].ratio`` is ``ratio_i[s]``.
+``status_o[s].fill`` holds the latest sample of stream s from the frame that records it, and is zero while the stream is not playing. It therefore runs about one word-clock period ahead of the fill loop, and also shows samples whose measurement is never sent. ``status_o[s].ratio`` is ``ratio_i[s]``.
 
 Resampler
 ---------
