@@ -661,7 +661,10 @@ module bmcr_tb;
         fail($sformatf("port %0d: unknown frame sync or data", p));
       if (tdm_fsync[p] === 1'b1) begin
         if (wclk_rise_settled && port_mode[p] != PortUnchecked) check_frame_timing(p, now);
-        if (codec_current[p] != null) codec_frame_done(p, codec_current[p]);
+        if (codec_current[p] != null) begin
+          codec_align_cut_slot(codec_current[p]);
+          codec_frame_done(p, codec_current[p]);
+        end
         codec_current[p] = new();
         codec_current[p].port = p;
         codec_current[p].number = codec_count[p];
@@ -679,6 +682,18 @@ module bmcr_tb;
       end
     end
   end
+
+  // A frame cut inside a slot leaves that slot's bits at the bottom of its word. They are moved
+  // to the top, where a whole slot has them, so that a sample sent whole before the cut reads
+  // as sent.
+  function automatic void codec_align_cut_slot(bmcr_codec_frame frame);
+    int unsigned slot;
+    int unsigned sent;
+    if (frame.bits >= BitsPerPeriod) return;
+    slot = frame.bits / SlotBits;
+    sent = frame.bits % SlotBits;
+    if (sent != 0) frame.word[slot] = frame.word[slot] << (SlotBits - sent);
+  endfunction
 
   // a frame starts two and a half bit clocks after the word-clock edge, on the grid of its rate
   function automatic void check_frame_timing(int unsigned p, logic [LocalTimeW-1:0] now);
