@@ -236,8 +236,8 @@ The period rule of the codec ports, the clock gates of the ports and the registe
    * - C1
      - The interface stated the period rule once from bit 0 and once from the previous edge, 2 bit clocks apart, so edges at 24, 25, 256, 257 and 513 bit clocks had two outcomes.
      - major
-     - The rule is stated once, in terms of the bit clocks P since the previous edge, and the framer matches it at every bound.
-     - ``period_bounds`` (fails after its short-period rounds, listed as a known issue)
+     - The rule is stated once, in terms of the bit clocks P since the previous edge, and the framer matches it at every bound. An edge exactly 256 bit clocks after a wrap cuts the period, because an edge 256 bit clocks early followed by a missing edge otherwise started three periods where the old grid has two, and the reference then played one group early until the servo realigned it.
+     - ``period_bounds``
    * - C2
      - An edge one bit clock late restarted the period right after a wrap had sent bit 0, so the frame sync was high on two adjacent bits.
      - major

@@ -194,10 +194,10 @@ A port reports every period start, and no other edge, to the core. Each group is
    * - P, in bit clocks
      - at the edge
      - the groups after it
-   * - 256 to 512
+   * - 256 to 512, or 257 to 512 after a wrap
      - a period starts at bit 0. Its group plays if its first sample is ready, otherwise it is lost. A group that still has samples to send is cut short, and the group of the new period is then lost.
      - leave 512 minus P early
-   * - 24 to 255
+   * - 24 to 255, or 24 to 256 after a wrap
      - no period starts. The group in play is cut short and its frames after the edge carry zero until the next period starts.
      - leave P late, one period after the edge
    * - 3 to 23, or 1 and 2 after an edge
@@ -207,7 +207,7 @@ A port reports every period start, and no other edge, to the core. Each group is
      - no period starts and bit 0 is not sent again. The count runs on, and the last bit of the period in play is held for P more bit clocks, so the next period starts on the new alignment and every frame sync stays one bit long.
      - leave P late
 
-An edge that comes 513 to 1024 bit clocks after the previous one finds that the count has wrapped and started a period, and it acts by the table with P reduced by 512. A late edge of one or two bit clocks therefore leaves the group in play unchanged.
+An edge that comes 513 to 1024 bit clocks after the previous one finds that the count has wrapped and started a period, and it acts by the table with P reduced by 512. A late edge of one or two bit clocks therefore leaves the group in play unchanged. An edge exactly half a period after a wrap cuts the period instead of starting one. An edge half a period early followed by a missing edge then gives as many period starts as the old grid, so the groups after it keep their place.
 
 The shift stays until the servo has moved the word clock back, and the loops see it as a phase error.
 

@@ -666,7 +666,7 @@ The estimator holds three measurements, one per resampled stream, and finishes e
 Codec port and framer
 ---------------------
 
-``bmcr_tdm_framer`` captures ``wclk_i`` on the rising edge of ``bclk_i``, detects its rising edge and keeps the 9-bit bit count of the period, which restarts at every edge and wraps after 512. It decodes the count once for the four ports: the bit within the slot, the first bit of every slot after slot 0, and for each rate the slot index, the first bit of a frame and whether the frame is the last of the period. With L the count of the period in play plus one, which equals P of the interface, it pulses ``period_start_o`` at bit 0 after a wrap and after an edge with L of 256 or more, and ``period_cut_o`` at bit 0 after an edge with L from 24 to 255. An edge with L below 24 gives neither pulse and restarts the count, except a late edge. A late edge comes with L of 1 or 2 in a period that a wrap started. It leaves the count running and is stored as L, and at the next count of 511 the count is held for L more bit clocks before it wraps or the next edge restarts it. The held bits are the zero padding of the last slot, so no frame sync and no sample bit moves. Each ``bmcr_codec_port`` picks the decode of its own rate and launches ``tdm_fsync_o`` and ``tdm_sdata_o`` from flops on the falling edge of ``bclk_i``.
+``bmcr_tdm_framer`` captures ``wclk_i`` on the rising edge of ``bclk_i``, detects its rising edge and keeps the 9-bit bit count of the period, which restarts at every edge and wraps after 512. It decodes the count once for the four ports: the bit within the slot, the first bit of every slot after slot 0, and for each rate the slot index, the first bit of a frame and whether the frame is the last of the period. With L the count of the period in play plus one, which equals P of the interface, it pulses ``period_start_o`` at bit 0 after a wrap and after an edge with L of 256 or more, and ``period_cut_o`` at bit 0 after an edge with L from 24 to 255. In a period that a wrap started, the bounds are 257 and 24 to 256. An edge with L below 24 gives neither pulse and restarts the count, except a late edge. A late edge comes with L of 1 or 2 in a period that a wrap started. It leaves the count running and is stored as L, and at the next count of 511 the count is held for L more bit clocks before it wraps or the next edge restarts it. The held bits are the zero padding of the last slot, so no frame sync and no sample bit moves. Each ``bmcr_codec_port`` picks the decode of its own rate and launches ``tdm_fsync_o`` and ``tdm_sdata_o`` from flops on the falling edge of ``bclk_i``.
 
 .. list-table::
    :header-rows: 1

@@ -21,6 +21,7 @@ module bmcr_tdm_framer
 
   localparam logic [BitCountW-1:0] RestartEnd = BitCountW'(SampleW - 1);
   localparam logic [BitCountW-1:0] StartFirst = BitCountW'(PeriodBits / 2 - 1);
+  localparam logic [BitCountW-1:0] StartFirstWrapped = BitCountW'(PeriodBits / 2);
   localparam logic [BitCountW-1:0] CountLast = BitCountW'(PeriodBits - 1);
   localparam int unsigned LateMax = 2;
   localparam int unsigned LateW = $clog2(LateMax + 1);
@@ -35,6 +36,7 @@ module bmcr_tdm_framer
   logic                 wrapped_q;
   logic                 late_edge;
   logic                 extend;
+  logic [BitCountW-1:0] start_first;
   logic [    LateW-1:0] late_q;
   logic [    LateW-1:0] late_d;
 
@@ -62,6 +64,10 @@ module bmcr_tdm_framer
   // leaves the count running, so bit 0 is not sent twice, and the last bit of
   // the period is held that many bit clocks longer to take up the new alignment.
   assign late_edge = wclk_rise && wrapped_q && (count_q < BitCountW'(LateMax));
+
+  // an edge exactly half a period after a wrap cuts the period, so that an edge half a period
+  // early followed by a missing one gives as many period starts as the old grid
+  assign start_first = wrapped_q ? StartFirstWrapped : StartFirst;
   assign extend = !wclk_rise && (count_q == CountLast) && (late_q != '0);
 
   always_comb begin
@@ -92,8 +98,8 @@ module bmcr_tdm_framer
       late_q    <= '0;
     end else begin
       count_q   <= count_d;
-      start_q   <= (count_d == '0) && (count_q >= StartFirst);
-      cut_q     <= wclk_rise && !late_edge && (count_q >= RestartEnd) && (count_q < StartFirst);
+      start_q   <= (count_d == '0) && (count_q >= start_first);
+      cut_q     <= wclk_rise && !late_edge && (count_q >= RestartEnd) && (count_q < start_first);
       wrapped_q <= !wclk_rise && (count_q == CountLast || wrapped_q);
       late_q    <= late_d;
     end

@@ -41,7 +41,8 @@ endtask
 
 // The period rule of the interface (Codec ports, Frame timing and Groups and silence). Edges are
 // in bit clocks after the start of a period that an edge started at 0. P is counted from the last
-// edge or from the point of a wrap. used_bits is the bit after the last sample bit of a group.
+// edge or from the point of a wrap, and after a wrap a period starts only from P = 257. used_bits
+// is the bit after the last sample bit of a group.
 function automatic void fixes_period_rule(int edges[$], int unsigned used_bits, int limit,
                                           output bit underrun, output bit missed);
   int start;
@@ -62,7 +63,7 @@ function automatic void fixes_period_rule(int edges[$], int unsigned used_bits, 
     if (next < edges.size() && edges[next] <= origin + int'(BitsPerPeriod)) begin
       period = edges[next] - origin;
       sent = edges[next] - start;
-      if (period >= int'(BitsPerPeriod) / 2) begin
+      if (period >= int'(BitsPerPeriod) / 2 + int'(wrapped)) begin
         if (!cut && int'(used_bits) > sent) begin
           underrun = 1'b1;
           missed = 1'b1;

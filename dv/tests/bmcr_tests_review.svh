@@ -695,9 +695,11 @@ function automatic void review_period_rule(int edges[$], int unsigned used_bits,
   int since;
   int next;
   bit cut;
+  bit wrapped;
   start = 0;
   origin = 0;
   cut = 1'b0;
+  wrapped = 1'b0;
   underrun = 1'b0;
   missed = 1'b0;
   next = 0;
@@ -706,7 +708,7 @@ function automatic void review_period_rule(int edges[$], int unsigned used_bits,
       edge_time = edges[next];
       next++;
       since = edge_time - start;
-      if (since >= int'(BitsPerPeriod) / 2) begin
+      if (since >= int'(BitsPerPeriod) / 2 + int'(wrapped)) begin
         // a group still sending is cut short, and the next group is lost
         if (!cut && int'(used_bits) > since) begin
           underrun = 1'b1;
@@ -722,11 +724,13 @@ function automatic void review_period_rule(int edges[$], int unsigned used_bits,
         cut = 1'b0;
       end
       origin = edge_time;
+      wrapped = 1'b0;
     end else begin
       if (origin + int'(BitsPerPeriod) > limit) break;
       origin = origin + int'(BitsPerPeriod);
       start = origin;
       cut = 1'b0;
+      wrapped = 1'b1;
     end
   end
 endfunction

@@ -103,7 +103,6 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - The fill sample of a resampled stream (`FILL` and the fill loop's input) moves in steps of `PACKET_FRAMES`, because the timestamped index starts a packet and the commit index moves by whole packets. A `FILL_TARGET` between two steps is held only as the mean of the samples (the unit specification, Fill).
 - `unit_timebase_reset`, `unit_timebase_random`: the time base pulses a false word-clock edge about three cycles after a core reset released with the word clock high, and stamps the first rise after a reset up to half an increment late.
 - `unit_timebase_tick`: the servo tick comes three cycles after the first cycle whose local time reaches the grid point, where the specification names that cycle.
-- `period_bounds`: after its rounds of word-clock periods shorter than 512 bit clocks, in which the next edge is held off so that the count wraps, the reference later ramps down and realigns. The likely cause, a report of a period that a wrap started being paired with the last edge's timestamp, is not proven.
 - `unit_rate_overshoot`: with each unit test run as a process of its own, the drawn stimulus changed and one stream's ratio ends 0.8 ppm from the model's, outside the test's 0.5 ppm tolerance. Not analysed.
 - Review findings not fixed (the design review document has each): lock runs of the servo survive a change of reference, a realignment and holdover (C8); the rate estimator takes the frame period when a measurement starts (C3); `FREQ_LIMIT` above about 3,906 ppm stops the measurements (C4).
 - Mutants m15, m24, m39, m41 and m45 survive their tests and are not in CI. m24 is equivalent by reasoning but not proved, and m45 is left with one partition unproved by the equivalence checker.
