@@ -200,10 +200,9 @@ module bmcr_sched_meas
   // the addend of a step is registered in the step before, off the operand paths
   logic [HalfW-1:0] addend_next;
   logic [HalfW-1:0] addend_q;
-  logic high_half_q;
-  logic invert_q;
   logic carry_in;
   logic [HalfW:0] sum;
+  logic [HalfW-1:0] operand_q;
 
   always_comb begin
     addend_next = '0;
@@ -267,15 +266,11 @@ module bmcr_sched_meas
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      high_half_q <= 1'b0;
-      invert_q <= 1'b0;
       carry_one_q <= 1'b0;
       carry_chain_q <= 1'b0;
       add_q <= 1'b0;
       write_high_q <= 1'b0;
     end else begin
-      high_half_q <= high_next;
-      invert_q <= invert_next;
       carry_one_q <= carry_one_next;
       carry_chain_q <= carry_chain_next;
       add_q <= (step_next != StepIdle) && (step_next != StepLoad) && (step_next != StepVerdict);
@@ -285,8 +280,7 @@ module bmcr_sched_meas
 
   assign carry_in = carry_one_q || (carry_chain_q && carry_q);
 
-  assign sum = {1'b0, (high_half_q ? acc_high_q : acc_low_q) ^ {HalfW{invert_q}}} + {1'b0, addend_q}
-      + (HalfW + 1)'(carry_in);
+  assign sum = {1'b0, operand_q} + {1'b0, addend_q} + (HalfW + 1)'(carry_in);
 
   // alignment verdict on target minus departure against half a frame period
   logic narrow;
@@ -366,22 +360,42 @@ module bmcr_sched_meas
   end
 
   // operand capture, then the accumulator
-  always_ff @(posedge clk_i) begin
+  logic [HalfW-1:0] acc_low_next;
+  logic [HalfW-1:0] acc_high_next;
+
+  always_comb begin
+    acc_low_next  = acc_low_q;
+    acc_high_next = acc_high_q;
     if (start_meas || start_align) begin
-      frame_q <= start_meas ? meas_frame_i[start_sel] : align_frame_i[start_sel];
-      shift_q <= start_meas ? meas_shift_i[start_sel] : align_shift_i[start_sel];
-      period_q <= period_i;
-      {acc_high_q, acc_low_q} <= edge_time_i;
+      {acc_high_next, acc_low_next} = edge_time_i;
     end else if (step_q == StepVerdict) begin
-      acc_low_q <= align_commit_i[stream_q];
+      acc_low_next = align_commit_i[stream_q];
     end else if (add_q) begin
       if (write_high_q) begin
-        acc_high_q <= sum[HalfW-1:0];
+        acc_high_next = sum[HalfW-1:0];
       end else begin
-        acc_low_q <= sum[HalfW-1:0];
+        acc_low_next = sum[HalfW-1:0];
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_meas || start_align) begin
+      frame_q  <= start_meas ? meas_frame_i[start_sel] : align_frame_i[start_sel];
+      shift_q  <= start_meas ? meas_shift_i[start_sel] : align_shift_i[start_sel];
+      period_q <= period_i;
+    end
+    acc_low_q  <= acc_low_next;
+    acc_high_q <= acc_high_next;
+    if (add_q) begin
       carry_q <= sum[HalfW];
     end
+  end
+
+  // the half that the next step adds to is selected and inverted a cycle ahead, because a
+  // select that fans out to all 32 bits in front of the adder left too little of the cycle
+  always_ff @(posedge clk_i) begin
+    operand_q <= (high_next ? acc_high_next : acc_low_next) ^ {HalfW{invert_next}};
   end
 
   // results
