@@ -104,7 +104,7 @@ Tests
    * - ``commit_overlap_orders``
      - the same for every ordered pair of streams, with each of the four field refusals, so that a moved stream checked before the refused one is itself refused for the overlap. Each pair starts with ``ENABLE`` written low and high again, after which every port stays silent until its talker runs
    * - ``commit_random``
-     - random enable commits and ``COMMIT`` writes of several streams with overlapping, misfitting and invalid configurations. After each, ``STATE.REFUSAL``, ``COMMIT_ERROR`` and the running streams match the model, and every running stream plays its own talker's samples (integrity on the reference, the resampler model elsewhere), so no two share a word
+     - random enable commits and ``COMMIT`` writes of several streams with overlapping, misfitting and invalid configurations. After each, ``STATE.REFUSAL``, ``COMMIT_ERROR`` and the running streams match the model, and every running stream plays its own talker's samples (integrity on the reference, the resampler model elsewhere), so no two share a word. The reference's talker sends sample codes and the others send random samples, because the outputs of a code ramp also fit read positions up to a few hundredths of a sample from the true one, and the model's position tracking can follow such a position once the ratio moves
    * - ``commit_turns``
      - shadow writes after a ``COMMIT`` of all four streams, ending before, in and after the cycle of each stream's turn: a turn uses exactly the writes whose access phase ends by the cycle in which it starts, and the next commit takes the rest
    * - ``double_gap``
@@ -127,6 +127,8 @@ Tests
      - bit-exact frequency words, responses against linear loop theory for 125 us and 1 ms measurement periods, lock qualified over ticks with measurements at any spacing (``unit_servo_lock_ticks``), lock time from 100 ppm at 125 us and 1 ms measurement periods, holdover, steps, realignment, clamps
    * - ``unit_rate_*``
      - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium, fill errors of +/-10 samples at the reset gains against the fill loop's theory (``unit_rate_fill_plus10``, ``unit_rate_fill_minus10``), the fill taken from the record and never from the status (``unit_rate_fill_record``), overshoots up to four samples at every rate (``unit_rate_overshoot``)
+   * - ``unit_sched_meas_role``
+     - the measurement sequencer of the scheduler with a record of each stream made under each reference selection and finished under each: a record goes to ``ref_meas_o`` only if it was made by the reference and its stream is still selected, to ``rate_meas_o`` only if it was made by a resampled stream that is still not selected, and is dropped otherwise, with the departure at the reported edge
    * - ``unit_timebase_edges``
      - thousands of word-clock rises at random phases while ``edge_time_o`` wraps at 2^48 ns, every output checked every cycle. A timestamp must equal T[k] + inc/2 within two units, where T[k] is the local time registered at the edge at which the synchronizer's first flop first sees the rise, and lie within half an increment of the pin's own time, with a mean error near zero
    * - ``unit_timebase_reset``, ``unit_timebase_reset_low``
