@@ -294,7 +294,7 @@ Global registers
    * - 0x058
      - ``FREQ_LIMIT``
      - RW
-     - frequency word limit, 2^-32
+     - frequency word limit, 2^-32; above 16,777,216 (3,906 ppm) the word-clock period can leave the scheduler's 1/256 window and the measurements stop
    * - 0x05C
      - ``CODEC_LATENCY``
      - RW

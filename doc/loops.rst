@@ -70,7 +70,7 @@ Rules where the specification leaves a choice
    * - lock counts
      - saturate at 255. The servo's run grows by one at every tick that keeps it, the estimator's at every measurement that keeps it, and lock or unlock happens when the run after the current error reaches ``LOCK_COUNT`` and that error is good or bad
    * - count clearing
-     - the good and bad counts are cleared only by a step and while the enable is low, so a lock dropped by holdover or a reference change returns at the next good error
+     - The servo's good and bad runs end at a step, on entering holdover, at a change of reference, at a realignment and while the enable is low. The rate estimator's counts are cleared only while the stream is not resampled.
    * - enable low
      - the servo ignores measurements, steps, reference changes and ticks. I, Y, the saturation flags, the counts and holdover are held at zero, a fresh measurement is dropped and the servo is unlocked. ``phase_error_o`` and ``freq_o`` keep their last values.
    * - holdover

@@ -594,18 +594,18 @@ Media clock servo
 
 All values are two's complement. The servo keeps the integrator I and the output Y, both in units of 2^-32 and bounded by L = ``FREQ_LIMIT``, the saturation flags of the last update, a fresh measurement with its error E, the length in ticks of the good or bad run, the count of ticks without a measurement and the lock and holdover states.
 
-A measurement gives ``E = sat32(departure - due - (CODEC_LATENCY << 16))``, where the difference is taken modulo 2^64 and read as signed before it is saturated to 32 bits. E is in units of 2^-16 ns, so it saturates at about +/-32.8 us. A positive E means the sample left late. A newer measurement replaces one that no tick has used. While the servo is unlocked, a measurement whose magnitude exceeds half a frame period (``period_i`` shifted right by one plus log2 of the reference's frames per group) is discarded and pulses ``realign_o``.
+A measurement gives ``E = sat32(departure - due - (CODEC_LATENCY << 16))``, where the difference is taken modulo 2^64 and read as signed before it is saturated to 32 bits. E is in units of 2^-16 ns, so it saturates at about +/-32.8 us. A positive E means the sample left late. A newer measurement replaces one that no tick has used. While the servo is unlocked, a measurement whose magnitude exceeds half a frame period (``period_i`` shifted right by one plus log2 of the reference's frames per group) is discarded, ends both lock runs and pulses ``realign_o``.
 
 At each tick, in this order:
 
 #. A step since the previous tick discards the fresh measurement, clears the lock and the counters and leaves Y as it is.
 #. A fresh measurement updates the loop with the gains in force (acquisition while unlocked, tracking while locked): ``P = E >>> KP_SHIFT``, ``D = E >>> KI_SHIFT``. D is set to zero when it would push further in the direction in which the last output saturated. ``I = clamp(I + D, -L, L)``, and ``Y = clamp(I + P, -L, L)``, with the saturation flags set when the clamp acts. The magnitude of E then counts as good when it is at most ``LOCK_THRESHOLD`` and as bad when it exceeds ``UNLOCK_THRESHOLD``. A good error starts a good run of one tick, or extends the good run in progress by one, and clears the bad run. A bad error does the same for the bad run, and an error between the two ends both runs. When the good run has reached ``LOCK_COUNT`` ticks at a good error, the servo locks, and when the bad run has reached ``LOCK_COUNT`` ticks at a bad error, it unlocks. At a change of lock the integrator takes ``I + P_old - P_new`` (clamped), where the two P are E shifted by the old and new ``KP_SHIFT``, so the next output continues without a step. The tick count without a measurement and holdover are cleared.
-#. A tick without a fresh measurement extends the run in progress, good or bad, by one tick, and counts as a tick without a measurement. When that count reaches ``HOLDOVER_TICKS`` the servo enters holdover, drops the lock and sets ``Y = clamp(I, -L, L)``.
+#. A tick without a fresh measurement extends the run in progress, good or bad, by one tick, and counts as a tick without a measurement. When that count reaches ``HOLDOVER_TICKS`` the servo enters holdover, drops the lock, ends both runs and sets ``Y = clamp(I, -L, L)``.
 #. ``freq_o`` takes Y and ``freq_valid_o`` pulses.
 
 Lock is thus qualified over elapsed time. A run of ``LOCK_COUNT`` ticks spans ``LOCK_COUNT`` x 125 us whatever the packet interval, and it contains at least one measurement because it starts with one. With one measurement per tick (125 us packets) it is ``LOCK_COUNT`` good errors in a row. With 1 ms packets and the default ``LOCK_COUNT`` of 16 the servo locks at the third good error in a row.
 
-While the global enable is low the servo holds I, Y and the counts at zero, stays unlocked and issues no words. ``ref_change_i`` drops the lock and keeps I. ``lock_change_o`` pulses on every change of ``locked_o``, and ``phase_error_o`` is the last E.
+While the global enable is low the servo holds I, Y and the counts at zero, stays unlocked and issues no words. ``ref_change_i`` drops the lock, ends both runs and keeps I. A lock after a step, holdover, a realignment or a change of reference therefore needs a full good run on the new timing. ``lock_change_o`` pulses on every change of ``locked_o``, and ``phase_error_o`` is the last E.
 
 Rate estimator
 --------------
@@ -650,7 +650,7 @@ One datapath serves the four streams in turn. Each stream has a ratio integrator
 
 A measurement of stream s is handled as follows:
 
-#. The overshoot is turned into time with both of its integer bits, so any overshoot below four samples is converted, although the scheduler sends none of two samples or more. It takes one product job and, for two samples or more, one addition: ``a = overshoot[33:10]`` and ``b = frame_period >> 9``, where the frame period is ``period_i`` shifted right by log2 of the stream's frames per group, and ``ov = (A * b) >> 13`` in 2^-16 ns, with A the 24 bits of a read as unsigned. The multiplier reads a as signed, so when ``overshoot[33]`` is set the estimator adds ``b << 11`` to ``(a * b) >>> 13``, which gives the same ov. ``period_i`` and the stream's rate are taken when the estimator starts the measurement, which is less than 300 cycles after it arrived and so after the same word-clock edge. For a frame period below 2^31 (a word clock above 30.5 kHz) ov lies below the exact product of overshoot and frame period by less than 1,537 units (24 ps) for overshoots below two samples and by less than 2,561 units (40 ps) below four.
+#. The overshoot is turned into time with both of its integer bits, so any overshoot below four samples is converted, although the scheduler sends none of two samples or more. It takes one product job and, for two samples or more, one addition: ``a = overshoot[33:10]`` and ``b = frame_period >> 9``, where the frame period is ``period_i`` shifted right by log2 of the stream's frames per group, and ``ov = (A * b) >> 13`` in 2^-16 ns, with A the 24 bits of a read as unsigned. The multiplier reads a as signed, so when ``overshoot[33]`` is set the estimator adds ``b << 11`` to ``(a * b) >>> 13``, which gives the same ov. ``period_i`` and the stream's rate are taken when the estimator starts the measurement, which is less than 300 cycles after it arrived and so after the same word-clock edge. A word-clock edge within those cycles, for example a glitch, changes the period that is used. For a frame period below 2^31 (a word clock above 30.5 kHz) ov lies below the exact product of overshoot and frame period by less than 1,537 units (24 ps) for overshoots below two samples and by less than 2,561 units (40 ps) below four.
 #. ``U = departure - ov - due - (CODEC_LATENCY << 16)`` modulo 2^48, read as signed. Due times are extended against local time within 2^31 ns, late packets are dropped and a ring holds far less than a second of audio, so U keeps its true value for any codec latency below one second.
 #. If the first flag is set, ``O = U``, theta and T are zero, R stays zero and the flag is cleared. The stream starts at equilibrium and its ratio stays one. O holds the difference between the natural fill and the fill target, which can be far larger than the trim range.
 #. Otherwise ``E = sat32(U - O - theta)``, the difference taken modulo 2^48 and read as signed. ``P = E >>> RATE_KP_SHIFT`` and ``D = E >>> RATE_KI_SHIFT`` update R and the ratio offset exactly as the servo updates I and Y, with the fixed limit of 4,294,967 (1,000 ppm), and ``ratio = 2^32 + offset``. The fill error is ``F = fill - (FILL_TARGET << 16)`` in samples with 16 fraction bits, where fill is exactly the measurement's own ``fill`` field, never ``status_i``. With ``sh(v, k)`` an arithmetic right shift by k for k of zero or more, and a left shift by -k saturated to 32 bits otherwise, ``T = clamp(T + sh(F, FILL_KI_SHIFT), -M, M)`` and ``theta = clamp(-(T + sh(F, FILL_KP_SHIFT)), -M, M)`` with M = ``FILL_LIMIT``. Lock follows the servo with the same thresholds and ``LOCK_COUNT``, but the runs are counted in measurements of the stream, since the estimator has no tick. Its timestamp loop settles over tens of milliseconds at any packet interval, so a count of measurements never sets its lock time.

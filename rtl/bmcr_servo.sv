@@ -509,8 +509,10 @@ module bmcr_servo
     end else begin
       locked_q      <= locked_d;
       lock_change_q <= locked_d != locked_q;
+      // a step, holdover, a change of reference and a realignment end both runs,
+      // so the next lock is earned on the new timing
       if (tick_write) begin
-        if (tick_step_q) begin
+        if (tick_step_q || enter_holdover) begin
           count_q     <= '0;
           count_bad_q <= 1'b0;
         end else if (update) begin
@@ -519,6 +521,9 @@ module bmcr_servo
         end else if (count_q != '0 && count_q != '1) begin
           count_q <= count_q + 1'b1;
         end
+      end else if (change_now || (meas_commit && meas_beyond)) begin
+        count_q     <= '0;
+        count_bad_q <= 1'b0;
       end
     end
   end
