@@ -232,6 +232,7 @@ package bmcr_loop_model_pkg;
       phase_error_known = 1;
       if (!loop.locked && magnitude(error) > half_frame()) begin
         realigns++;
+        loop.clear_counts();
         return 1;
       end
       fresh = 1;
@@ -244,7 +245,9 @@ package bmcr_loop_model_pkg;
     endfunction
 
     function void ref_change();
-      if (global_ctl.enable) loop.set_lock(0);
+      if (!global_ctl.enable) return;
+      loop.set_lock(0);
+      loop.clear_counts();
     endfunction
 
     // returns one when a word is issued
@@ -272,6 +275,7 @@ package bmcr_loop_model_pkg;
         if (!holdover && idle_ticks >= loop_ctl.holdover_ticks) begin
           holdover = 1;
           loop.set_lock(0);
+          loop.clear_counts();
           loop.out = clamp(loop.integ, limit());
         end
       end

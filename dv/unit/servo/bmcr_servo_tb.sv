@@ -745,16 +745,29 @@ module bmcr_servo_tb;
     sparse_update(200, 0);
     expect_lock(1, "a good run of 17 ticks after a step");
 
-    // the runs saturate at 255 ticks, through holdover
+    // holdover ends the runs, and the runs saturate at 255 ticks
     value.holdover_ticks = 16'd40;
     set_loop(value);
     sparse_update(9000, 300);
     expect_lock(0, "holdover after a bad error");
     sparse_update(200, 0);
-    expect_lock(0, "one good error after a saturated bad run");
+    expect_lock(0, "one good error after holdover");
     sparse_update(200, 300);
     sparse_update(200, 0);
-    expect_lock(1, "a good run through holdover");
+    expect_lock(0, "a good error after a good run ended by holdover");
+    sparse_update(200, 13);
+    sparse_update(200, 0);
+    expect_lock(1, "a good run of 16 ticks after holdover");
+
+    // a run of 256 ticks that wrapped instead of saturating would not reach 16
+    value.holdover_ticks = 16'd400;
+    set_loop(value);
+    sparse_update(9000, 254);
+    sparse_update(9000, 0);
+    expect_lock(0, "a bad run saturated at 255 ticks");
+    sparse_update(200, 254);
+    sparse_update(200, 0);
+    expect_lock(1, "a good run saturated at 255 ticks");
 
     // one tick and 255 ticks
     value.holdover_ticks = 16'd400;
@@ -869,9 +882,14 @@ module bmcr_servo_tb;
       if (model.realigns != realigns_before + 3) fail("no realign beyond half a frame");
       if (model.locked()) fail("discarded errors counted towards lock");
 
-      // locked: used and no realign
+      // a realignment ends the run, so lock takes three good errors after it
       open_update(0);
-      expect_lock(1, "three errors within the thresholds");
+      open_update(0);
+      expect_lock(0, "two good errors after a realignment");
+      open_update(0);
+      expect_lock(1, "three good errors after a realignment");
+
+      // locked: used and no realign
       open_update(half + 1000);
       open_update(-half * 3);
       if (model.realigns != realigns_before + 3) fail("realign while locked");
