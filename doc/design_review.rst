@@ -271,8 +271,8 @@ The period rule of the codec ports, the clock gates of the ports and the registe
    * - C8
      - The servo's lock runs survived a change of reference, a realignment and holdover, so a switch between talkers 200 ppm apart could lock on the first good error and then exceed 100 ns while locked.
      - major
-     - Not taken. The change to end the runs at those events was made, but the loop model and five servo unit tests were not brought to the new rule in time, so it is left out.
-     - none
+     - Holdover, a change of reference and a realignment end both lock runs, so a lock after any of them needs a full good run on the new timing.
+     - ``unit_servo_lock_ticks`` (holdover), ``unit_servo_realign``, ``unit_servo_enable`` and ``unit_servo_random`` (change of reference)
    * - C9
      - A measurement record made before a change of reference and reported after it has no defined output.
      - major
