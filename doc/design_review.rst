@@ -136,8 +136,8 @@ These faults were found in the block as built, by review of its behaviour and by
    * - F6
      - With 1 ms packets the lock count of 16 measurements alone took 16 ms.
      - major
-     - Lock is qualified over 125 us ticks. With the reset acquisition gains and one measurement per 1 ms the loop gain is too high to settle within 20 ms, so the target is still missed for 1 ms packets.
-     - ``unit_servo_lock_ticks``, ``lock_time_1ms``, ``lock_time_1ms_minus`` (both fail, listed as known issues)
+     - Lock is qualified over 125 us ticks. The servo scales its gains to the number of ticks between measurements, and the integrator also holds while ``I + P`` lies beyond the limit, so the reset gains lock within 20 ms at 125 us and 1 ms packets.
+     - ``unit_servo_lock_ticks``, ``unit_servo_lock_time_1ms``, ``lock_time_1ms``, ``lock_time_1ms_minus``
    * - F7
      - The jitter-buffer port's load at full load was only measured in a scratch bench.
      - minor

@@ -270,11 +270,11 @@ Global registers
    * - 0x040
      - ``SERVO_ACQ``
      - RW
-     - [4:0] ``KP_SHIFT``, [12:8] ``KI_SHIFT``, acquisition gains
+     - [4:0] ``KP_SHIFT``, [12:8] ``KI_SHIFT``, acquisition gains for one measurement per 125 us tick, which the servo scales to longer packet intervals
    * - 0x044
      - ``SERVO_TRK``
      - RW
-     - [4:0] ``KP_SHIFT``, [12:8] ``KI_SHIFT``, tracking gains
+     - [4:0] ``KP_SHIFT``, [12:8] ``KI_SHIFT``, tracking gains, scaled in the same way
    * - 0x048
      - ``LOCK_THRESHOLD``
      - RW

@@ -6,7 +6,7 @@ Beatrice-MCR closes two kinds of loop. The media clock servo (``bmcr_servo``) st
 Servo implementation
 --------------------
 
-The servo has one 34-bit adder, one arithmetic right shifter of the fresh error and one comparator, which a sequencer steps through two jobs: the commit of a measurement and the tick. A measurement is reduced at the ports to ``departure - due`` in two 32-bit halves and a borrow. The commit subtracts ``CODEC_LATENCY << 16`` as a low and a high step, saturates E, compares its magnitude with half a frame and then updates ``phase_error_o`` and either keeps E as the fresh measurement or, while the servo is unlocked and the magnitude exceeds half a frame, discards it with a pulse on ``realign_o``. The tick forms D, ``I + D``, the clamped integrator, P, ``I + P`` and its clamp and the gear-change sum in six cycles and writes the loop state in the seventh. The adder selects and the comparator's bound selects are registered from the next state, work has an operand select of its own, and the adder selects its upper half by the carry out of its lower half, so that no state decode and no full-width ripple sits in one cycle. The rate estimator's adder is split the same way. The clamps use the registered ``FREQ_LIMIT`` and its negation, so they take no adder cycle.
+The servo has one 34-bit adder, one arithmetic right shifter of the fresh error and one comparator, which a sequencer steps through two jobs: the commit of a measurement and the tick. A measurement is reduced at the ports to ``departure - due`` in two 32-bit halves and a borrow. The commit subtracts ``CODEC_LATENCY << 16`` as a low and a high step, saturates E, compares its magnitude with half a frame and then updates ``phase_error_o`` and either keeps E as the fresh measurement or, while the servo is unlocked and the magnitude exceeds half a frame, discards it with a pulse on ``realign_o``. The tick forms P, ``I + P`` with I before the update, D and the anti-windup gate, ``I + D``, the clamped integrator, ``I + P`` with the new integrator and its clamp and the gear-change sum in eight cycles and writes the loop state in the ninth. The shifts scaled to the measurement interval are registered every cycle from the gain registers, the lock state and the count of ticks without a measurement, and the first shift of a tick comes one cycle after it starts, so it sees a lock dropped in that cycle. The adder selects and the comparator's bound selects are registered from the next state, work has an operand select of its own, and the adder selects its upper half by the carry out of its lower half, so that no state decode and no full-width ripple sits in one cycle. The rate estimator's adder is split the same way. The clamps use the registered ``FREQ_LIMIT`` and its negation, so they take no adder cycle.
 
 The jobs run in the order in which their events reached the ports, and a measurement goes first when both came in the same cycle. A tick takes the steps that arrived up to its own cycle. A reference change drops the lock at once unless a tick is waiting or running, and then after that tick.
 
@@ -22,7 +22,7 @@ The jobs run in the order in which their events reached the ports, and a measure
    * - ``ref_change_i``
      - ``locked_o`` falls in cycle t + 1, or after a tick that is waiting or running
    * - ``tick_i``
-     - ``freq_valid_o`` pulses in cycle t + 8 with the new word on ``freq_o``
+     - ``freq_valid_o`` pulses in cycle t + 10 with the new word on ``freq_o``
 
 A tick that meets a commit in progress starts when the commit ends, at most five cycles later. Ticks must be at least 16 cycles apart, and the time base issues one every 48,000 cycles. A measurement that arrives while the one before it is still being committed replaces it, so the older one changes neither ``phase_error_o`` nor the fresh measurement. Measurements of the reference come one per packet, so this does not happen in operation.
 
@@ -66,7 +66,7 @@ Rules where the specification leaves a choice
    * - saturation flags
      - set when the output clamp changes the value, so a sum equal to the limit sets no flag
    * - anti-windup
-     - D is zeroed when it is positive after an upper saturation or negative after a lower one
+     - D is zeroed when it is positive after an upper saturation or negative after a lower one, and when it is positive with ``I + P`` above L or negative with ``I + P`` below -L. The second test uses the unclamped sum of the integrator before the update and the new P.
    * - lock counts
      - saturate at 255. The servo's run grows by one at every tick that keeps it, the estimator's at every measurement that keeps it, and lock or unlock happens when the run after the current error reaches ``LOCK_COUNT`` and that error is good or bad
    * - count clearing
@@ -99,7 +99,7 @@ For small gains this is the continuous loop with ``wn = sqrt(g*Ki) / T`` and ``z
 Default gains
 -------------
 
-The defaults are for 125 us packets, one measurement per 125 us tick.
+The defaults are set for 125 us packets, one measurement per 125 us tick. The servo scales its own gains to longer packet intervals as the next section describes.
 
 .. list-table::
    :header-rows: 1
@@ -136,7 +136,7 @@ The defaults are for 125 us packets, one measurement per 125 us tick.
      - 8.8 ms
    * - timestamp loop
      - 6
-     - 15
+     - 13
      - 0.0298
      - 0.000233
      - 122
@@ -147,37 +147,88 @@ The defaults are for 125 us packets, one measurement per 125 us tick.
 
 Tracking runs four times slower than acquisition at the same damping, so the gear change at lock leaves the transient shape alone. A frequency step of 100 ppm after lock (for example a change of local time rate) peaks at 79 ns of phase error with the tracking gains, inside the 100 ns target, and 10 ppm peaks at 8 ns. Measurement noise of +/-1.3 ns (the word-clock timestamp) moves the tracking output by about 1.2 ppm peak per update, which is 0.15 ns of phase per update.
 
-With 1 ms packets g is eight times larger, and the same per-update dynamics need every shift raised by three. The loops then run eight times slower in time.
+Measurement interval
+--------------------
+
+With N ticks between measurements the loop updates once per N ticks and g grows to N times 1.907. The gain registers hold the gains for one measurement per tick, and the servo scales them with n, log2 of N rounded (the Beatrice-MCR unit specification, section Media clock servo). A continuous loop keeps its natural frequency and damping when the proportional gain stays as it is and the integral step grows with the time it covers, which is ``KI_SHIFT - n``. Per update that makes g*Kp grow by N and g*Ki by N^2, and for the acquisition gains at 500 us and 1 ms that leaves the stable range (g*Kp = 1.9 and 3.8). Two floors therefore hold every update near the fastest well-damped loop that its rate allows. ``kp >= n + 1`` keeps g*Kp at or below 0.95, so one update never corrects more than the error it measured, and ``ki >= n + 2`` keeps g*Ki at or below 0.48. At the floors the per-update poles lie at 0.47 and 0.10, and the loop settles in about five updates.
 
 .. list-table::
    :header-rows: 1
 
-   * - loop, 1 ms packets
+   * - loop, packet interval
+     - shifts used
+     - g*Kp
+     - g*Ki
+     - r
+     - r delayed
+     - settling
+   * - servo acquisition, 125 us
+     - 2, 5
+     - 0.477
+     - 0.0596
+     - 0.843
+     - 0.856
+     - 2.9 ms
+   * - servo acquisition, 250 us
+     - 2, 4
+     - 0.954
+     - 0.238
+     - 0.746
+     - 0.793
+     - 3.3 ms
+   * - servo acquisition, 500 us
+     - 3, 4
+     - 0.954
+     - 0.477
+     - 0.471
+     - 0.659
+     - 2.6 ms
+   * - servo acquisition, 1 ms
+     - 4, 5
+     - 0.954
+     - 0.477
+     - 0.471
+     - 0.525
+     - 5.2 ms
+   * - servo tracking, 250 us
+     - 4, 8
+     - 0.238
+     - 0.0149
+     - 0.907
+     - 0.912
+     - 10.0 ms
+   * - servo tracking, 500 us
+     - 4, 7
+     - 0.477
+     - 0.0596
+     - 0.843
+     - 0.847
+     - 11.4 ms
+   * - servo tracking, 1 ms
+     - 4, 6
+     - 0.954
+     - 0.238
+     - 0.746
+     - 0.749
+     - 13.3 ms
+
+Here "r delayed" is the pole radius when the word that answers a measurement takes effect one tick later, which is the most the tick grid adds. The tracking loop keeps its continuous behaviour up to 1 ms. A 100 ppm frequency step after lock peaks at 88 ns with 1 ms packets, and at 100 ns when the answer comes one tick late. The timestamp loop of the rate estimator is not scaled, and its gains for 1 ms packets are those below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - timestamp loop, 1 ms packets
      - KP_SHIFT
      - KI_SHIFT
      - wn (rad/s)
      - zeta
      - settling
-   * - servo acquisition
-     - 5
-     - 8
-     - 244
-     - 0.98
-     - 23 ms
-   * - servo tracking
-     - 7
-     - 12
-     - 61
-     - 0.98
-     - 70 ms
-   * - timestamp loop
+   * - same per-update dynamics as at 125 us
      - 9
      - 16
      - 15.3
      - 0.98
      - 259 ms
-
-The 125 us acquisition gains are unstable at 1 ms (g*Kp = 3.8), so the gains must be written before the enable when 1 ms packets are used.
 
 Fill loop
 ---------
@@ -213,48 +264,32 @@ The default ``FILL_KI_SHIFT`` of -2 keeps the fill loop at least 20 times slower
 Acquisition and lock time
 -------------------------
 
-The reference starts within half a frame period of its due time, so the initial phase error is at most 10.4 us at 48 kHz. While ``E >>> 2`` exceeds the 1,000 ppm limit, that is above 262 ns, the servo output is saturated and the anti-windup holds the integrator. The phase then slews at 1,000 ppm less the synthesizer's own offset. Once in the linear range the integrator has to take up the 100 ppm offset, and the loop settles with the acquisition time constants above.
+The reference starts within half a frame period of its due time, so the initial phase error is at most 10.4 us at 48 kHz. While ``I + P`` lies beyond the 1,000 ppm limit the output is saturated and the anti-windup holds the integrator, so I stays where it was. With one measurement per tick that lasts until E falls below 262 ns, and with 1 ms packets below 1,049 ns. The phase slews at 1,000 ppm less the synthesizer's own offset, which takes up to 11.6 ms at 900 ppm. Once in the linear range the integrator takes up the 100 ppm offset and the loop settles with the time constants above, and a good run of ``LOCK_COUNT`` ticks (2 ms at the default of 16) follows.
 
-.. list-table::
-   :header-rows: 1
-
-   * - step, 48 kHz, synthesizer 100 ppm against the correction
-     - time
-   * - saturated slew from 10.4 us to 262 ns at 900 ppm
-     - 11.3 ms
-   * - linear settling to inside the 50 ns lock threshold
-     - 2.1 ms
-   * - a good run of ``LOCK_COUNT`` ticks, 16 ticks
-     - 2.0 ms
-   * - worst lock time after the first measurement
-     - 15.4 ms
-
-The worst case was found with a fixed-point model of the servo and a phase plant, over 41 starting errors across the half frame, both signs of the 100 ppm offset and seven measurement phases within the tick period, with +/-1.3 ns of measurement noise. The median was 9.1 ms. At 96 kHz and 192 kHz the half frame is shorter and the worst lock times are 9.5 ms and 6.6 ms. This leaves 4.6 ms of the 20 ms target for the reference to start playing after the enable. No error exceeded 6.8 ns after lock.
-
-Lock is qualified over ticks, so the good run takes 2 ms at any packet interval, where a count of 16 measurements took 16 ms with 1 ms packets. The gains still have to follow the packet interval, because the loop updates once per measurement. A fixed-point model of the servo and a phase plant, over the same 41 starting errors and both signs of the offset, with the measurement at every tick of the packet interval but without measurement noise, gives these worst lock times at 48 kHz when the acquisition and tracking shifts are raised by log2 of the packet interval in ticks:
+The table gives the lock times at 48 kHz over 21 starting errors across the half frame and both signs of a 100 ppm synthesizer offset, with +/-1.3 ns of measurement noise, counted from the first tick. The unit tests ``unit_servo_lock_time`` and ``unit_servo_lock_time_1ms`` measure the 125 us and 1 ms rows on the RTL (``make test TEST=unit_servo_lock_time`` and ``make test TEST=unit_servo_lock_time_1ms``). A fixed-point model of the same servo and plant gives the other rows and the last column, in which every word takes effect one tick after the measurement that it answers.
 
 .. list-table::
    :header-rows: 1
 
    * - packet interval
-     - acquisition shifts
-     - worst lock time
      - median
+     - worst
+     - worst, word one tick late
    * - 125 us
-     - 2, 5
-     - 15.3 ms
-     - 9.1 ms
+     - 7.75 ms
+     - 13.75 ms
+     - 13.75 ms
    * - 250 us
-     - 3, 6
-     - 18.3 ms
-     - 12.3 ms
+     - 8.0 ms
+     - 12.75 ms
+     - 14.0 ms
    * - 500 us
-     - 4, 7
-     - 25.0 ms
-     - 17.9 ms
+     - 8.5 ms
+     - 13.5 ms
+     - 15.0 ms
    * - 1 ms
-     - 5, 8
-     - 38.0 ms
-     - 28.8 ms
+     - 10.0 ms
+     - 16.0 ms
+     - 17.0 ms
 
-With the reset gains (2 and 5) the worst lock time is 17.0 ms at 250 us packets, but the loop does not settle at 500 us and 1 ms packets, because g*Kp reaches 1.9 and 3.8. The 20 ms target is therefore met for packet intervals up to 250 us only. In the same model, a loop that also updates at the ticks between measurements from an error predicted with its own output locked within 28.8 ms at 1 ms, so the target at 1 ms needs more than a change of the lock rule.
+At 96 kHz and 192 kHz the half frame is shorter, and the model gives worst lock times of 7.9 ms and 5.0 ms with 125 us packets and 12.0 ms and 10.0 ms with 1 ms packets. The 20 ms target thus leaves at least 3 ms for the reference to start playing after the enable. In the model no error exceeded 11 ns after lock, or 46 ns with the word one tick late.

@@ -598,8 +598,8 @@ A measurement gives ``E = sat32(departure - due - (CODEC_LATENCY << 16))``, wher
 
 At each tick, in this order:
 
-#. A step since the previous tick discards the fresh measurement, clears the lock and the counters and leaves Y as it is.
-#. A fresh measurement updates the loop with the gains in force (acquisition while unlocked, tracking while locked): ``P = E >>> KP_SHIFT``, ``D = E >>> KI_SHIFT``. D is set to zero when it would push further in the direction in which the last output saturated. ``I = clamp(I + D, -L, L)``, and ``Y = clamp(I + P, -L, L)``, with the saturation flags set when the clamp acts. The magnitude of E then counts as good when it is at most ``LOCK_THRESHOLD`` and as bad when it exceeds ``UNLOCK_THRESHOLD``. A good error starts a good run of one tick, or extends the good run in progress by one, and clears the bad run. A bad error does the same for the bad run, and an error between the two ends both runs. When the good run has reached ``LOCK_COUNT`` ticks at a good error, the servo locks, and when the bad run has reached ``LOCK_COUNT`` ticks at a bad error, it unlocks. At a change of lock the integrator takes ``I + P_old - P_new`` (clamped), where the two P are E shifted by the old and new ``KP_SHIFT``, so the next output continues without a step. The tick count without a measurement and holdover are cleared.
+#. A step since the previous tick discards the fresh measurement, clears the lock, ends both runs and leaves Y as it is.
+#. A fresh measurement updates the loop with the gains in force (acquisition while unlocked, tracking while locked), scaled to the measurement interval. N is one more than the count of ticks without a measurement, which is the number of ticks since the previous update, and n is log2 of N rounded at 1.5 times each power of two: 0 for N = 1, 1 for N = 2, 2 for N = 3 to 5, 3 for N = 6 to 11, 4 for N = 12 to 23 and 5 for N of 24 or more. The shifts used are ``kp = max(KP_SHIFT, n + 1)`` and ``ki = max(KI_SHIFT - n, n + 2)``, so with one measurement per tick they are the registers' own. ``P = E >>> kp``, ``D = E >>> ki``. D is set to zero when it would push further in the direction in which the last output saturated, and also when it would push further in the direction in which ``I + P`` lies beyond the limit, with I before this update (``I + P > L`` and D positive, or ``I + P < -L`` and D negative). ``I = clamp(I + D, -L, L)``, and ``Y = clamp(I + P, -L, L)``, with the saturation flags set when the clamp acts. The magnitude of E then counts as good when it is at most ``LOCK_THRESHOLD`` and as bad when it exceeds ``UNLOCK_THRESHOLD``. A good error starts a good run of one tick, or extends the good run in progress by one, and clears the bad run. A bad error does the same for the bad run, and an error between the two ends both runs. When the good run has reached ``LOCK_COUNT`` ticks at a good error, the servo locks, and when the bad run has reached ``LOCK_COUNT`` ticks at a bad error, it unlocks. At a change of lock the integrator takes ``I + P_old - P_new`` (clamped), where the two P are E shifted by the kp of the old and the new gains with the same n, so the next output continues without a step. The tick count without a measurement and holdover are cleared.
 #. A tick without a fresh measurement extends the run in progress, good or bad, by one tick, and counts as a tick without a measurement. When that count reaches ``HOLDOVER_TICKS`` the servo enters holdover, drops the lock, ends both runs and sets ``Y = clamp(I, -L, L)``.
 #. ``freq_o`` takes Y and ``freq_valid_o`` pulses.
 

@@ -31,6 +31,7 @@ module bmcr_servo
   localparam int unsigned CountW = 8;
   localparam int unsigned MissW = 16;
   localparam int unsigned LatencyShift = FracW;
+  localparam int unsigned IntervalW = 3;
 
   localparam logic [HalfW-1:0] LimitMax = {1'b0, {(HalfW - 1) {1'b1}}};
   localparam logic [HalfW-1:0] ErrorMin = {1'b1, {(HalfW - 1) {1'b0}}};
@@ -42,6 +43,8 @@ module bmcr_servo
     SeqLatencyHigh,
     SeqSaturate,
     SeqCommit,
+    SeqTickProportional,
+    SeqTickSum,
     SeqTickIntegral,
     SeqTickIntegrate,
     SeqTickClampIntegral,
@@ -137,8 +140,9 @@ module bmcr_servo
   assign idle = state_q == SeqIdle;
   assign committing = state_q inside {SeqLatencyLow, SeqBorrowHigh, SeqLatencyHigh, SeqSaturate,
                                       SeqCommit};
-  assign ticking = state_q inside {SeqTickIntegral, SeqTickIntegrate, SeqTickClampIntegral,
-                                   SeqTickOutput, SeqTickClampOutput, SeqTickWrite};
+  assign ticking = state_q inside {SeqTickProportional, SeqTickSum, SeqTickIntegral,
+                                   SeqTickIntegrate, SeqTickClampIntegral, SeqTickOutput,
+                                   SeqTickClampOutput, SeqTickWrite};
 
   // a tick that came before the waiting measurement goes first
   assign start_tick = idle && tick_pending_q && (tick_ahead_q || !meas_pending_q);
@@ -152,7 +156,7 @@ module bmcr_servo
       unique case (state_q)
         SeqIdle: begin
           if (start_tick) begin
-            state_d = SeqTickIntegral;
+            state_d = SeqTickProportional;
           end else if (start_commit) begin
             state_d = SeqLatencyLow;
           end
@@ -162,6 +166,8 @@ module bmcr_servo
         SeqLatencyHigh: state_d = SeqSaturate;
         SeqSaturate: state_d = SeqCommit;
         SeqCommit: state_d = SeqIdle;
+        SeqTickProportional: state_d = SeqTickSum;
+        SeqTickSum: state_d = SeqTickIntegral;
         SeqTickIntegral: state_d = SeqTickIntegrate;
         SeqTickIntegrate: state_d = SeqTickClampIntegral;
         SeqTickClampIntegral: state_d = SeqTickOutput;
@@ -185,7 +191,7 @@ module bmcr_servo
       adder_sel_q.latency_low <= state_d == SeqLatencyLow;
       adder_sel_q.borrow_high <= state_d == SeqBorrowHigh;
       adder_sel_q.latency_high <= state_d == SeqLatencyHigh;
-      adder_sel_q.integrate <= state_d == SeqTickIntegrate;
+      adder_sel_q.integrate <= state_d inside {SeqTickSum, SeqTickIntegrate};
       adder_sel_q.add_output <= state_d == SeqTickOutput;
       adder_sel_q.clamp_output <= state_d == SeqTickClampOutput;
       subtract_q <= state_d inside {SeqLatencyLow, SeqBorrowHigh, SeqLatencyHigh,
@@ -251,22 +257,70 @@ module bmcr_servo
   logic good_q;
   logic bad_q;
 
+  // log2 of the ticks since the last update, rounded at 1.5 times each power
+  logic [IntervalW-1:0] interval;
+
+  always_comb begin
+    if (miss_count_q >= MissW'(23)) begin
+      interval = IntervalW'(5);
+    end else if (miss_count_q >= MissW'(11)) begin
+      interval = IntervalW'(4);
+    end else if (miss_count_q >= MissW'(5)) begin
+      interval = IntervalW'(3);
+    end else if (miss_count_q >= MissW'(2)) begin
+      interval = IntervalW'(2);
+    end else begin
+      interval = IntervalW'(miss_count_q[0]);
+    end
+  end
+
+  // gains in force, scaled to the interval
+  logic [ShiftW-1:0] kp_shift;
+  logic [ShiftW-1:0] ki_shift;
+  logic [ShiftW-1:0] kp_other_shift;
+  logic [ShiftW-1:0] kp_floor;
+  logic [ShiftW-1:0] ki_floor;
+  logic [ShiftW-1:0] kp_shift_q;
+  logic [ShiftW-1:0] ki_shift_q;
+  logic [ShiftW-1:0] kp_other_shift_q;
+
+  assign kp_shift = locked_q ? loop_ctl_i.trk_kp_shift : loop_ctl_i.acq_kp_shift;
+  assign ki_shift = locked_q ? loop_ctl_i.trk_ki_shift : loop_ctl_i.acq_ki_shift;
+  assign kp_other_shift = locked_q ? loop_ctl_i.acq_kp_shift : loop_ctl_i.trk_kp_shift;
+  assign kp_floor = ShiftW'(interval) + ShiftW'(1);
+  assign ki_floor = ShiftW'(interval) + ShiftW'(2);
+
+  // The scaled shifts are registered every cycle. A tick shifts first one
+  // cycle after it starts, so a lock dropped in its start cycle is seen.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kp_shift_q       <= '0;
+      ki_shift_q       <= '0;
+      kp_other_shift_q <= '0;
+    end else begin
+      kp_shift_q <= kp_shift >= kp_floor ? kp_shift : kp_floor;
+      ki_shift_q       <= ki_shift >= ki_floor + ShiftW'(interval) ?
+          ki_shift - ShiftW'(interval) : ki_floor;
+      kp_other_shift_q <= kp_other_shift >= kp_floor ? kp_other_shift : kp_floor;
+    end
+  end
+
   // shifted errors are registered one step ahead of their use, which holds
   // because the error is only written in the commit step
   logic [ShiftW-1:0] shift;
   logic signed [ErrorW-1:0] shifted_q;
 
   always_comb begin
-    shift = locked_q ? loop_ctl_i.trk_ki_shift : loop_ctl_i.acq_ki_shift;
-    if (state_q == SeqTickIntegral) begin
-      shift = locked_q ? loop_ctl_i.trk_kp_shift : loop_ctl_i.acq_kp_shift;
-    end else if (state_q == SeqTickClampIntegral) begin
-      shift = locked_q ? loop_ctl_i.acq_kp_shift : loop_ctl_i.trk_kp_shift;
-    end
+    unique case (state_q)
+      SeqTickSum: shift = ki_shift_q;
+      SeqTickClampIntegral: shift = kp_other_shift_q;
+      default: shift = kp_shift_q;
+    endcase
   end
 
   always_ff @(posedge clk_i) begin
-    if (start_tick || state_q inside {SeqTickIntegral, SeqTickClampIntegral}) begin
+    if (state_q inside {SeqTickProportional, SeqTickSum, SeqTickIntegral, SeqTickClampIntegral})
+    begin
       shifted_q <= fresh_error_q >>> shift;
     end
   end
@@ -301,8 +355,8 @@ module bmcr_servo
       bound_sel_q <= '0;
     end else begin
       bound_sel_q.half_frame <= state_d == SeqCommit;
-      bound_sel_q.lock <= state_d == SeqTickIntegral;
-      bound_sel_q.unlock <= state_d == SeqTickIntegrate;
+      bound_sel_q.lock <= state_d == SeqTickProportional;
+      bound_sel_q.unlock <= state_d == SeqTickSum;
     end
   end
 
@@ -334,19 +388,26 @@ module bmcr_servo
 
   // work enters operand y in the output step, and in the integrate step
   // unless the measurement is stale or D winds up; that gate is decided one
-  // step ahead from the D that work takes, and a select of its own halves the
-  // load on the output select
+  // step ahead from the D that work takes and the I + P that work holds, and a
+  // select of its own halves the load on the output select
   logic work_y_sel_q;
+  logic shifted_y_sel_q;
+  logic push_high;
+  logic push_low;
 
-  assign windup = (saturated_high_q && !shifted_q[ErrorW-1] && shifted_q != '0) ||
-      (saturated_low_q && shifted_q[ErrorW-1]);
+  assign push_high = !shifted_q[ErrorW-1] && shifted_q != '0;
+  assign push_low = shifted_q[ErrorW-1];
+  assign windup = ((saturated_high_q || (exceeds && !negative)) && push_high) ||
+      ((saturated_low_q || (exceeds && negative)) && push_low);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      work_y_sel_q <= 1'b0;
+      work_y_sel_q    <= 1'b0;
+      shifted_y_sel_q <= 1'b0;
     end else begin
       work_y_sel_q <= (state_q == SeqTickIntegral && enable && work_fresh_q && !windup) ||
           state_d == SeqTickOutput;
+      shifted_y_sel_q <= state_d inside {SeqTickSum, SeqTickClampOutput};
     end
   end
 
@@ -362,7 +423,7 @@ module bmcr_servo
   assign operand_y = ({WorkW{adder_sel_q.latency_low}} & WorkW'(latency_low)) |
       ({WorkW{adder_sel_q.latency_high}} & WorkW'(latency_high)) |
       ({WorkW{work_y_sel_q}} & work_q) |
-      ({WorkW{adder_sel_q.clamp_output}} & WorkW'(shifted_q));
+      ({WorkW{shifted_y_sel_q}} & WorkW'(shifted_q));
   assign carry_in = adder_sel_q.latency_low || (adder_sel_q.borrow_high && !meas_borrow_q) ||
       (adder_sel_q.latency_high && chain_q) || adder_sel_q.clamp_output;
 
@@ -405,19 +466,18 @@ module bmcr_servo
         work_q <= sum;
       end
       SeqSaturate: work_q <= WorkW'($signed(error_sat));
-      SeqTickIntegral: begin
-        work_q <= WorkW'(shifted_q);
-        good_q <= !exceeds;
+      SeqTickProportional: good_q <= !exceeds;
+      SeqTickSum: begin
+        work_q <= sum;
+        bad_q  <= exceeds;
       end
+      SeqTickIntegral: work_q <= WorkW'(shifted_q);
       SeqTickClampIntegral: begin
         keep_q <= clamped;
         work_q <= WorkW'(shifted_q);
       end
       default: ;
     endcase
-    if (state_q == SeqTickIntegrate) begin
-      bad_q <= exceeds;
-    end
     if (start_tick) begin
       work_fresh_q <= fresh_q && !tick_step_q;
     end
@@ -655,7 +715,7 @@ module bmcr_servo
           latency_low: state_q == SeqLatencyLow,
           borrow_high: state_q == SeqBorrowHigh,
           latency_high: state_q == SeqLatencyHigh,
-          integrate: state_q == SeqTickIntegrate,
+          integrate: state_q inside {SeqTickSum, SeqTickIntegrate},
           add_output: state_q == SeqTickOutput,
           clamp_output: state_q == SeqTickClampOutput
       });
@@ -664,9 +724,13 @@ module bmcr_servo
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bound_sel_q == bound_sel_t'{
           half_frame: state_q == SeqCommit,
-          lock: state_q == SeqTickIntegral,
-          unlock: state_q == SeqTickIntegrate
+          lock: state_q == SeqTickProportional,
+          unlock: state_q == SeqTickSum
       });
+
+  a_shifted_y_sel_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      shifted_y_sel_q == (state_q inside {SeqTickSum, SeqTickClampOutput}));
 
   a_subtract_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
