@@ -63,11 +63,12 @@ module bmcr_servo
     logic clamp_output;
   } adder_sel_t;
 
-  // one select per comparator bound other than the limit
+  // one select per comparator bound
   typedef struct packed {
     logic half_frame;
     logic lock;
     logic unlock;
+    logic limit;
   } bound_sel_t;
 
   logic enable;
@@ -347,24 +348,29 @@ module bmcr_servo
   logic exceeds;
   logic [HalfW-1:0] clamped;
 
-  // the bound selects are decoded from the next state, like the adder selects
+  // the bound selects and the error select are decoded from the next state,
+  // like the adder selects
   bound_sel_t bound_sel_q;
+  logic compare_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bound_sel_q <= '0;
+      bound_sel_q     <= '{limit: 1'b1, default: 1'b0};
+      compare_error_q <= 1'b0;
     end else begin
       bound_sel_q.half_frame <= state_d == SeqCommit;
       bound_sel_q.lock <= state_d == SeqTickProportional;
       bound_sel_q.unlock <= state_d == SeqTickSum;
+      bound_sel_q.limit <= !(state_d inside {SeqCommit, SeqTickProportional, SeqTickSum});
+      compare_error_q <= state_d inside {SeqTickProportional, SeqTickSum};
     end
   end
 
-  assign compared = bound_sel_q.lock || bound_sel_q.unlock ? WorkW'(fresh_error_q) : work_q;
+  assign compared = compare_error_q ? WorkW'(fresh_error_q) : work_q;
   assign bound = ({HalfW{bound_sel_q.half_frame}} & half_frame) |
       ({HalfW{bound_sel_q.lock}} & loop_ctl_i.lock_threshold) |
       ({HalfW{bound_sel_q.unlock}} & loop_ctl_i.unlock_threshold) |
-      ({HalfW{!(bound_sel_q.half_frame || bound_sel_q.lock || bound_sel_q.unlock)}} & limit_q);
+      ({HalfW{bound_sel_q.limit}} & limit_q);
 
   assign negative = compared[WorkW-1];
   assign magnitude = compared ^ {WorkW{negative}};
@@ -725,8 +731,13 @@ module bmcr_servo
       bound_sel_q == bound_sel_t'{
           half_frame: state_q == SeqCommit,
           lock: state_q == SeqTickProportional,
-          unlock: state_q == SeqTickSum
+          unlock: state_q == SeqTickSum,
+          limit: !(state_q inside {SeqCommit, SeqTickProportional, SeqTickSum})
       });
+
+  a_compare_error_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      compare_error_q == (state_q inside {SeqTickProportional, SeqTickSum}));
 
   a_shifted_y_sel_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
