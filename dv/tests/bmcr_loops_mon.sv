@@ -14,10 +14,20 @@ package bmcr_loops_mon_pkg;
   record_t ref_records[$];
   int unsigned ratio_changes[NumStreams];
 
+  // servo events
+  realtime servo_ticks[$];
+  realtime servo_ref_changes[$];
+  realtime servo_lock_rises[$];
+  realtime servo_lock_falls[$];
+
   function automatic void clear();
     rate_records.delete();
     ref_records.delete();
     foreach (ratio_changes[s]) ratio_changes[s] = 0;
+    servo_ticks.delete();
+    servo_ref_changes.delete();
+    servo_lock_rises.delete();
+    servo_lock_falls.delete();
   endfunction
 
 endpackage
@@ -44,12 +54,25 @@ module bmcr_loops_servo_mon
     input logic clk_i,
     input logic rst_ni,
     input logic ref_meas_valid_i,
-    input bmcr_meas_t ref_meas_i
+    input bmcr_meas_t ref_meas_i,
+    input logic tick_i,
+    input logic ref_change_i,
+    input logic locked_o
 );
+
+  logic locked_before;
 
   always @(posedge clk_i) begin
     if (rst_ni === 1'b1 && ref_meas_valid_i === 1'b1)
       bmcr_loops_mon_pkg::ref_records.push_back('{$realtime, ref_meas_i});
+    if (rst_ni === 1'b1 && tick_i === 1'b1) bmcr_loops_mon_pkg::servo_ticks.push_back($realtime);
+    if (rst_ni === 1'b1 && ref_change_i === 1'b1)
+      bmcr_loops_mon_pkg::servo_ref_changes.push_back($realtime);
+    if (rst_ni === 1'b1 && locked_o === 1'b1 && locked_before === 1'b0)
+      bmcr_loops_mon_pkg::servo_lock_rises.push_back($realtime);
+    if (rst_ni === 1'b1 && locked_o === 1'b0 && locked_before === 1'b1)
+      bmcr_loops_mon_pkg::servo_lock_falls.push_back($realtime);
+    locked_before <= (rst_ni === 1'b1) ? locked_o : 1'b0;
   end
 
 endmodule
@@ -65,5 +88,8 @@ bind bmcr_servo bmcr_loops_servo_mon loops_servo_mon (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .ref_meas_valid_i(ref_meas_valid_i),
-    .ref_meas_i(ref_meas_i)
+    .ref_meas_i(ref_meas_i),
+    .tick_i(tick_i),
+    .ref_change_i(ref_change_i),
+    .locked_o(locked_o)
 );

@@ -538,6 +538,345 @@ task automatic test_loops_lock_1ms(real ppm);
   note($sformatf("figure %s lock %0.1f us", what, took_us));
 endtask
 
+// change of reference between talkers 200 ppm apart
+localparam real LoopsSwitchDriftPpm = 100.0;
+localparam real LoopsSwitchLeadUs = 730.0;
+localparam real LoopsSwitchFirstErrorNs = 15.0;
+localparam real LoopsSwitchPlayUs = 10_000.0;
+localparam real LoopsSwitchHoldUs = 10_000.0;
+localparam int unsigned LoopsRunMax = 255;
+
+// E of a reference record in 2^-16 ns, saturated to 32 bits
+function automatic longint loops_record_error(bmcr_meas_t meas);
+  longint error;
+  error = longint'(meas.departure - meas.due) -
+      (longint'($signed(global_cfg.codec_latency_ns)) <<< FracW);
+  if (error > 64'sh7fff_ffff) return 64'sh7fff_ffff;
+  if (error < -64'sh8000_0000) return -64'sh8000_0000;
+  return error;
+endfunction
+
+function automatic longint loops_magnitude(longint value);
+  return value < 0 ? -value : value;
+endfunction
+
+// Error that a bypass alignment of stream s would give now: the newest word-clock edge minus the
+// due time and CODEC_LATENCY of the index whose due time lies within half a period of it, in ns.
+function automatic real loops_grid_phase_ns(int unsigned s, output real period_ns);
+  logic [LocalTimeW-1:0] edge_time;
+  logic [IndexW-1:0] index;
+  real phase;
+  edge_time = wclk_rise_times[$];
+  period_ns = local_diff_ns(edge_time, wclk_rise_times[wclk_rise_times.size()-2]);
+  index = talker_newest[s];
+  phase = local_diff_ns(edge_time, ns_to_local(longint'(history_due[s][index%HistoryDepth]))) -
+      real'($signed(global_cfg.codec_latency_ns));
+  while (phase < -period_ns / 2.0 && history_has(s, index - IndexW'(1))) begin
+    index--;
+    phase = local_diff_ns(edge_time, ns_to_local(longint'(history_due[s][index%HistoryDepth]))) -
+        real'($signed(global_cfg.codec_latency_ns));
+  end
+  return phase;
+endfunction
+
+function automatic real loops_wrap(real value, real period);
+  return value - period * $floor(value / period + 0.5);
+endfunction
+
+// The servo's runs replayed from the ticks and records at its ports by the rules of the
+// Beatrice-MCR unit specification, section Media clock servo, with both runs ended at the change
+// of reference and the servo unlocked after it. Returns the time of the tick at which the good
+// run reaches LOCK_COUNT at a good error, or zero when none does.
+function automatic realtime loops_expected_lock(realtime changed, output int unsigned ticks_after,
+                                                output int unsigned records_after,
+                                                output int unsigned realigns_after);
+  longint error;
+  longint half;
+  int unsigned good;
+  int unsigned bad;
+  int unsigned idle;
+  int unsigned cursor;
+  bit fresh;
+  bit after;
+  bit good_error;
+  bit bad_error;
+  bmcr_loops_mon_pkg::record_t record;
+  half = longint'(32'd1_365_333_333 >> 1);
+  good = 0;
+  bad = 0;
+  idle = 0;
+  cursor = 0;
+  fresh = 1'b0;
+  after = 1'b0;
+  ticks_after = 0;
+  records_after = 0;
+  realigns_after = 0;
+  foreach (bmcr_loops_mon_pkg::servo_ticks[i]) begin
+    realtime tick_at;
+    tick_at = bmcr_loops_mon_pkg::servo_ticks[i];
+
+    // measurements up to the tick, a measurement in the tick's own cycle included
+    while (cursor < bmcr_loops_mon_pkg::ref_records.size() &&
+           bmcr_loops_mon_pkg::ref_records[cursor].at <= tick_at) begin
+      record = bmcr_loops_mon_pkg::ref_records[cursor];
+      cursor++;
+      if (!after && record.at > changed) begin
+        after = 1'b1;
+        good = 0;
+        bad = 0;
+      end
+      error = loops_record_error(record.meas);
+      if (after) records_after++;
+      if (after && loops_magnitude(error) > half) begin
+        realigns_after++;
+        good = 0;
+        bad = 0;
+      end else begin
+        fresh = 1'b1;
+        good_error = loops_magnitude(error) <= longint'(global_cfg.lock_threshold);
+        bad_error = !good_error && loops_magnitude(error) > longint'(global_cfg.unlock_threshold);
+      end
+    end
+    if (!after && changed < tick_at) begin
+      after = 1'b1;
+      good = 0;
+      bad = 0;
+    end
+    if (after) ticks_after++;
+
+    // the tick
+    if (fresh) begin
+      fresh = 1'b0;
+      idle  = 0;
+      if (good_error) begin
+        if (good < LoopsRunMax) good++;
+        bad = 0;
+      end else if (bad_error) begin
+        if (bad < LoopsRunMax) bad++;
+        good = 0;
+      end else begin
+        good = 0;
+        bad  = 0;
+      end
+      if (after && good_error && good >= global_cfg.lock_count) return tick_at;
+    end else begin
+      if (good > 0 && good < LoopsRunMax) good++;
+      if (bad > 0 && bad < LoopsRunMax) bad++;
+      if (idle < 65535) idle++;
+      if (idle == global_cfg.holdover_ticks) begin
+        good = 0;
+        bad  = 0;
+      end
+    end
+  end
+  return 0;
+endfunction
+
+// Stream 0 is the reference with its talker at -100 ppm and stream 1 is resampled with its
+// talker at +100 ppm. The talker of stream 1 is started at a moment chosen so that its first
+// measurement as the new reference falls within LOCK_THRESHOLD, which is where a lock run kept
+// through the change would lock at once and then track the 200 ppm step at the slow gains.
+task automatic test_loops_ref_switch_200ppm();
+  localparam string What = "ref_switch_200ppm";
+  real took_us;
+  real relock_us;
+  real worst_after;
+  real period_ns;
+  real frame_ns;
+  real slope;
+  real first_error;
+  real commit_phase;
+  real phase;
+  real phase_before;
+  real delay_ns;
+  real lead_ns;
+  realtime started;
+  realtime switched;
+  realtime changed;
+  realtime expected;
+  realtime seen;
+  realtime deadline;
+  int unsigned ticks_after;
+  int unsigned records_after;
+  int unsigned realigns_after;
+  int unsigned falls;
+  logic [LocalTimeW-1:0] edge_time;
+  logic [LocalTimeW-1:0] now;
+  bmcr_loops_mon_pkg::record_t first_record;
+  bit first_found;
+  bit committed;
+  watchdog_cycles = 64'd80_000_000;
+  timing_defaults();
+  timing_reference(0, 8, 0, 96, 24, 850_000);
+  talker_cfg[0].payload = PayloadRandom;
+  talker_cfg[0].drift_ppm = -LoopsSwitchDriftPpm;
+  port_mode[0] = PortUnchecked;
+  timing_resampled(1, 8, 1024, PayloadRandom, LoopsSwitchDriftPpm);
+  stream_cfg[1].depth = 112;
+  stream_cfg[1].fill_target = 40;
+  talker_cfg[1].enable = 1'b0;
+  timing_silent_rest();
+  bmcr_loops_mon_pkg::clear();
+  bringup(0);
+  timing_clear_irq_status();
+  start_talkers(1'b0);
+  timing_watch_start();
+  timing_wait_lock(timing_enable_at, TimingLockLimitUs, What, took_us);
+
+  // the alignment error of stream 1 moves by the period minus its frame in every period
+  frame_ns = 1.0e9 / (48_000.0 * (1.0 + LoopsSwitchDriftPpm * 1.0e-6));
+  wait_us(1_000.0);
+  edge_time = wclk_rise_times[$];
+  period_ns = local_diff_ns(edge_time, wclk_rise_times[wclk_rise_times.size()-2]);
+  slope = (period_ns - frame_ns) / period_ns;
+  first_error = slope > 0.0 ? -LoopsSwitchFirstErrorNs : LoopsSwitchFirstErrorNs;
+  lead_ns = LoopsSwitchLeadUs * 1000.0;
+  commit_phase = first_error - slope * lead_ns;
+
+  // Start the talker so that its phase reaches commit_phase LoopsSwitchPlayUs after its start.
+  // Its due time of frame k is its start plus k frames, the transit and LATENCY.
+  now = local_at_now();
+  phase = local_diff_ns(edge_time, now) - talker_cfg[1].transit_ns -
+      real'(stream_cfg[1].latency_ns) - real'($signed(global_cfg.codec_latency_ns));
+  phase = phase - frame_ns * $floor(phase / frame_ns + 0.5);
+  phase = phase + slope * (local_diff_ns(now, edge_time) + LoopsSwitchPlayUs * 1000.0);
+  delay_ns = loops_wrap(phase - commit_phase, period_ns);
+  if (delay_ns < 0.0) delay_ns += period_ns;
+  talker_cfg[1].enable = 1'b1;
+  started = $realtime + delay_ns * SimPerLocalNs;
+  fork
+    talker_run(1, started);
+  join_none
+  wait_us(LoopsSwitchPlayUs - 1_000.0);
+  check(model_aligned[1] && model_failures[1] == 0, $sformatf(
+        "%s: stream 1 is not resampled before the change", What));
+
+  // commit the change as the phase passes commit_phase, within one turn of the phase
+  committed = 1'b0;
+  phase_before = loops_wrap(loops_grid_phase_ns(1, period_ns) - commit_phase, period_ns);
+  deadline = $realtime + (period_ns / timing_abs(slope) + 4_000.0) * SimPerLocalNs;
+  while (!committed && $realtime < deadline) begin
+    wait_us(TimingPollUs);
+    phase = loops_wrap(loops_grid_phase_ns(1, period_ns) - commit_phase, period_ns);
+    if ((slope > 0.0 && phase_before < 0.0 && phase >= 0.0 && phase < 100.0) ||
+        (slope < 0.0 && phase_before > 0.0 && phase <= 0.0 && phase > -100.0))
+      committed = 1'b1;
+    phase_before = phase;
+  end
+  check(committed, $sformatf("%s: the phase of stream 1 never passed %0.1f ns", What, commit_phase
+        ));
+  note($sformatf(
+       "%s: commit %0.1f ms after the talker started, alignment phase %0.1f ns, moving %0.3f ns per us",
+       What,
+       timing_us_since(
+           started
+       ) / 1000.0,
+       phase + commit_phase,
+       slope * 1000.0
+       ));
+
+  // the change
+  falls = timing_lock_fall.size();
+  port_mode[0] = PortUnchecked;
+  port_mode[1] = PortUnchecked;
+  timing_hist_start(1);
+  apb_write(RegCtrl, {26'd0, 2'd1, 4'd1});
+  apb_write(RegCommit, 32'h10);
+  switched = $realtime;
+  timing_wait_lock(switched, TimingLockLimitUs, $sformatf("%s relock", What), relock_us);
+  check(timing_lock_fall.size() > falls, $sformatf("%s: lock kept through the change", What));
+  check(timing_ref_active == 2'd1, $sformatf("%s: STATUS.REF_ACTIVE %0d", What, timing_ref_active
+        ));
+
+  // lock only where a good run that started after the change reaches LOCK_COUNT
+  changed = 0;
+  foreach (bmcr_loops_mon_pkg::servo_ref_changes[i])
+    if (changed == 0 && bmcr_loops_mon_pkg::servo_ref_changes[i] > switched)
+      changed = bmcr_loops_mon_pkg::servo_ref_changes[i];
+  check(changed > 0, $sformatf("%s: no ref_change_i at the servo after the commit", What));
+  first_found = 1'b0;
+  foreach (bmcr_loops_mon_pkg::ref_records[i]) begin
+    if (!first_found && bmcr_loops_mon_pkg::ref_records[i].at > changed &&
+        bmcr_loops_mon_pkg::ref_records[i].meas.stream == StreamW'(1)) begin
+      first_record = bmcr_loops_mon_pkg::ref_records[i];
+      first_found  = 1'b1;
+    end
+  end
+  check(first_found, $sformatf("%s: no measurement of stream 1 after the change", What));
+  if (first_found) begin
+    note($sformatf(
+         "%s: first measurement of the new reference %0.1f us after the commit, E %0.1f ns",
+         What,
+         timing_us_between(
+             switched, first_record.at
+         ),
+         real'(loops_record_error(
+             first_record.meas
+         )) / 65536.0
+         ));
+    check(loops_magnitude(loops_record_error(first_record.meas)) <=
+          longint'(global_cfg.lock_threshold), $sformatf(
+          "%s: the first measurement of the new reference is outside LOCK_THRESHOLD, so the stimulus missed its case",
+          What));
+  end
+  expected = loops_expected_lock(changed, ticks_after, records_after, realigns_after);
+  seen = 0;
+  foreach (bmcr_loops_mon_pkg::servo_lock_rises[i])
+    if (seen == 0 && bmcr_loops_mon_pkg::servo_lock_rises[i] > changed)
+      seen = bmcr_loops_mon_pkg::servo_lock_rises[i];
+  note($sformatf(
+       "%s: locked_o rises %0.1f us after ref_change_i, the good run reaches LOCK_COUNT %0.1f us after it, at tick %0d with %0d measurements and %0d realignments",
+       What,
+       timing_us_between(
+           changed, seen
+       ),
+       timing_us_between(
+           changed, expected
+       ),
+       ticks_after,
+       records_after,
+       realigns_after
+       ));
+  check(expected > 0, $sformatf("%s: no good run of LOCK_COUNT ticks after the change", What));
+  check(seen > 0, $sformatf("%s: locked_o did not rise after the change", What));
+  check(seen >= expected, $sformatf(
+        "%s: locked_o rose %0.1f us before the good run that started after the change reached LOCK_COUNT",
+        What,
+        timing_us_between(
+            seen, expected
+        )));
+  check(seen < expected + 20.0 * CorePeriodNs, $sformatf(
+        "%s: locked_o rose %0.1f us after the tick at which the good run reached LOCK_COUNT",
+        What,
+        timing_us_between(
+            expected, seen
+        )));
+  check(ticks_after >= global_cfg.lock_count, $sformatf(
+        "%s: lock %0d ticks after the change, LOCK_COUNT is %0d", What, ticks_after,
+        global_cfg.lock_count));
+
+  // every reference sample after lock leaves within 100 ns
+  check(timing_hist_aligned[1], $sformatf("%s: stream 1 does not play as the reference", What));
+  timing_hist_open(1);
+  fork
+    timing_hold_lock(What);
+  join_none
+  wait_us(LoopsSwitchHoldUs);
+  timing_hold_run = 1'b0;
+  worst_after = timing_hist_close(1, $sformatf("%s, after relock", What));
+  check(timing_hist_failures[1] == 0, $sformatf(
+        "%s: the new reference skipped or repeated a sample", What));
+  timing_watch_run = 1'b0;
+  stop_talkers();
+  note($sformatf(
+       "figure %s relock %0.1f us, lock %0d ticks after the change, departure %0.1f ns after lock",
+       What,
+       relock_us,
+       ticks_after,
+       worst_after
+       ));
+endtask
+
 task automatic tests_loops_run(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -547,6 +886,7 @@ task automatic tests_loops_run(input string name, output bit found);
     "meas_count_plus1000": test_loops_meas_count();
     "lock_time_1ms": test_loops_lock_1ms(100.0);
     "lock_time_1ms_minus": test_loops_lock_1ms(-100.0);
+    "ref_switch_200ppm": test_loops_ref_switch_200ppm();
     default: found = 1'b0;
   endcase
 endtask

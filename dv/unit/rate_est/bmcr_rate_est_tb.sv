@@ -758,8 +758,18 @@ module bmcr_rate_est_tb;
   // Overshoots of up to four samples, as a ratio above one gives when floor(x) steps over the
   // head's index or a head waits for the next group. The product job's operands, the ratios and the phase errors follow the model,
   // and the loops still reach the talkers' rates.
+  // The fill loop settles with a time constant of frame / 2^-FILL_KI_SHIFT updates, about 1,300
+  // at 192 kHz, so after 3,000 rounds its trim still moves, and the timestamp loop follows that
+  // slope with a ratio offset of 2^-FILL_KI_SHIFT x 2^32 / (frames x frame) per unit of fill
+  // error. At 192 kHz that is 128 ppm per sample, so a leftover fill error of 0.006 samples moves
+  // the ratio by 0.8 ppm. The ratio is therefore checked against the talker plus the slope of
+  // theta over the last rounds.
+  localparam int unsigned SlopeRounds = 20;
+
   task automatic test_overshoot();
     int unsigned width;
+    longint theta_before[NumStreams];
+    real slope_ppm;
     width = $bits(rate_meas.overshoot);
     start(5);
     if (width < 34)
@@ -785,10 +795,16 @@ module bmcr_rate_est_tb;
       end
       period = NominalPeriod + 32'($urandom_range(0, 400_000)) - 32'd200_000;
       apply_inputs();
-      run_rounds(3000, 1'b1);
-      for (int s = 1; s < NumStreams; s++)
+      run_rounds(3000 - SlopeRounds, 1'b1);
+      for (int s = 1; s < NumStreams; s++) theta_before[s] = model.theta[s];
+      run_rounds(SlopeRounds, 1'b1);
+      for (int s = 1; s < NumStreams; s++) begin
+        slope_ppm = -$itor(model.theta[s] - theta_before[s]) /
+            ($itor(SlopeRounds * frames_per_meas) * frame_units(s)) * 1.0e6;
+        $display("%s: stream %0d fill trim slope %.3f ppm at rate %0d", test_name, s, slope_ppm, r);
         check_within($sformatf("stream %0d ratio offset at rate %0d (ppm)", s, r), ratio_ppm(s),
-                     talker_offset[s] / PpmUnits, 0.5);
+                     talker_offset[s] / PpmUnits + slope_ppm, 0.5);
+      end
     end
     $display("%s: %0d overshoots of one sample or more", test_name, overshoots_high);
     if (overshoots_high < 1000) fail($sformatf("only %0d overshoots of one sample or more",
