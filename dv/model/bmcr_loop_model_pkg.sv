@@ -14,6 +14,7 @@ package bmcr_loop_model_pkg;
   localparam int unsigned PeriodShift = 9;
   localparam int unsigned ProductShift = 13;
   localparam int unsigned OffsetW = 48;
+  localparam int unsigned TrimShift = 8;
 
   typedef logic signed [ProdW-1:0] product_t;
 
@@ -40,10 +41,8 @@ package bmcr_loop_model_pkg;
     return (value > Int32Max) ? Int32Max : value;
   endfunction
 
-  // sh(v, k) of the fill loop
-  function automatic longint signed_shift(longint value, logic signed [5:0] shift);
-    int amount;
-    amount = int'(shift);
+  // sh(v, k) of the fill loop, for k from -32 to 63
+  function automatic longint signed_shift(longint value, int amount);
     if (amount >= 0) return value >>> amount;
     if (value == 0) return 0;
     if (-amount >= 32) return (value > 0) ? Int32Max : Int32Min;
@@ -316,6 +315,7 @@ package bmcr_loop_model_pkg;
     longint phase_error[NumStreams];
     bit phase_error_known[NumStreams];
     int unsigned measurements[NumStreams];
+    int unsigned trim_holds[NumStreams];
 
     function new();
       global_ctl = '0;
@@ -328,6 +328,7 @@ package bmcr_loop_model_pkg;
         phase_error[s] = 0;
         phase_error_known[s] = 0;
         measurements[s] = 0;
+        trim_holds[s] = 0;
         clear_stream(s);
       end
     endfunction
@@ -396,6 +397,9 @@ package bmcr_loop_model_pkg;
       longint error;
       longint fill_error;
       longint trim_limit;
+      longint trim_step;
+      bit held_high;
+      bit held_low;
       s = int'(meas.stream);
       if (!resampled(s)) return 0;
       measurements[s]++;
@@ -412,21 +416,27 @@ package bmcr_loop_model_pkg;
         return 1;
       end
 
-      // timestamp loop
-      error = sat32(wrap48(offset_time - offset[s] - theta[s]));
+      // timestamp loop, with theta in 2^-8 ns
+      error = sat32(wrap48(offset_time - offset[s] - (theta[s] <<< TrimShift)));
       phase_error[s] = error;
       phase_error_known[s] = 1;
+      held_high = loop[s].sat_high;
+      held_low = loop[s].sat_low;
       loop[s].update(error, loop_ctl.rate_kp_shift, loop_ctl.rate_ki_shift, RateLimit);
       void'(loop[s].count(error, loop_ctl));
 
-      // fill loop
+      // fill loop: the integrator holds while the previous update clamped the ratio its way
       trim_limit = limit_of(loop_ctl.fill_limit);
-      fill_error = longint'(meas.fill) -
-          (longint'(stream_ctl[s].fill_target) <<< FracW);
-      trim_integ[s] =
-          clamp(trim_integ[s] + signed_shift(fill_error, loop_ctl.fill_ki_shift), trim_limit);
-      theta[s] =
-          clamp(-(trim_integ[s] + signed_shift(fill_error, loop_ctl.fill_kp_shift)), trim_limit);
+      fill_error = longint'(meas.fill) - (longint'(stream_ctl[s].fill_target) <<< FracW);
+      trim_step = signed_shift(fill_error, int'(loop_ctl.fill_ki_shift) + TrimShift);
+      if ((trim_step > 0 && held_high) || (trim_step < 0 && held_low)) begin
+        trim_step = 0;
+        trim_holds[s]++;
+      end
+      trim_integ[s] = clamp(trim_integ[s] + trim_step, trim_limit);
+      theta[s] = clamp(-(trim_integ[s] +
+                         signed_shift(fill_error, int'(loop_ctl.fill_kp_shift) + TrimShift)),
+                       trim_limit);
       return 1;
     endfunction
   endclass

@@ -17,6 +17,10 @@ module bmcr_rate_est_tb;
   localparam real TwoTo32 = 4294967296.0;
   localparam logic [PeriodW-1:0] NominalPeriod = 32'd1_365_333_333;
 
+  // 10 us in the 2^-8 ns of FILL_LIMIT, half a sample at 48 kHz
+  localparam logic [31:0] ShortTrimLimit = 32'd2_560_000;
+  localparam int unsigned SlopeRounds = 2;
+
   // clock, reset and dut ports
   logic clk;
   logic rst_n;
@@ -352,6 +356,18 @@ module bmcr_rate_est_tb;
     return real'(offset);
   endfunction
 
+  // theta in 2^-16 ns
+  function automatic real trim_units(int s);
+    return real'(model.theta[s] <<< TrimShift);
+  endfunction
+
+  // The timestamp loop follows a moving trim with a ratio offset of its slope, so while the fill
+  // loop still settles the ratio lies off the talker by that much.
+  function automatic real trim_slope_ppm(int s, longint theta_before, int unsigned rounds);
+    return -$itor((model.theta[s] - theta_before) <<< TrimShift) /
+        ($itor(rounds * frames_per_meas) * frame_units(s)) * 1.0e6;
+  endfunction
+
   // the read position moves by frames x (talker - ratio) between measurements
   function automatic void advance_plant(int s);
     real ratio_offset;
@@ -531,7 +547,7 @@ module bmcr_rate_est_tb;
       real error_linear;
       offset_seen = timing_offset[1] + lag[1] * frame_units(1);
       if (k > 0)
-        record_error.push_back(offset_seen - real'(model.offset[1]) - real'(model.theta[1]));
+        record_error.push_back(offset_seen - real'(model.offset[1]) - trim_units(1));
       record_fill.push_back(fill_samples(1));
 
       // linear loop: same plant, real arithmetic
@@ -603,6 +619,8 @@ module bmcr_rate_est_tb;
     real deviation;
     real limit;
     real leftover;
+    real slope_ppm;
+    longint theta_before;
     int half_seen;
     int half_theory;
     for (int s = 1; s < NumStreams; s++) begin
@@ -612,13 +630,16 @@ module bmcr_rate_est_tb;
       streams.push_back(s);
     end
     fill_offset[1] = fill0;
+    theta_before = 0;
     for (int k = 0; k < measurements; k++) begin
+      if (k == measurements - SlopeRounds) theta_before = model.theta[1];
       seen.push_back(fill_samples(1) - $itor(stream_ctl[1].fill_target));
       run_round(streams, 1'b1);
     end
     drain();
+    slope_ppm = trim_slope_ppm(1, theta_before, SlopeRounds);
 
-    limit = $itor(limit_of(loop_ctl.fill_limit));
+    limit = $itor(limit_of(loop_ctl.fill_limit) <<< TrimShift);
     fill_response(frame_units(1), $itor(frames_per_meas), talker, fill0, loop_ctl.rate_kp_shift,
                   loop_ctl.rate_ki_shift, int'(loop_ctl.fill_kp_shift), int'(
                   loop_ctl.fill_ki_shift), limit, measurements, theory);
@@ -648,18 +669,21 @@ module bmcr_rate_est_tb;
                  0.10 * $itor(half_theory) + 2.0);
     check_within("end fill error (samples)", seen[$], theory[$], 0.01 * (move < 0.0 ? -move : move
                  ) + 0.002);
-    check_within("end fill error against the trim limit (samples)", seen[$], leftover, 0.01);
-    check_within("ratio offset (ppm)", ratio_ppm(1), talker / PpmUnits, 0.2);
+    if (leftover != 0.0)
+      check_within("end fill error against the trim limit (samples)", seen[$], leftover, 0.01);
+    check_within("ratio offset against the talker and the trim slope (ppm)", ratio_ppm(1),
+                 talker / PpmUnits + slope_ppm, 0.2);
   endtask
 
-  // a fill error of ten samples at the reset gains, with the reset and the largest trim limit
+  // a fill error of ten samples at the reset gains, beyond a trim limit of 10 us and within the
+  // reset trim limit
   task automatic test_fill_ten(real sign);
     start(5);
-    fill_response_check("reset gains and trim limit", sign * 10.0, 20.0 * PpmUnits, 1500);
-    start(5);
-    loop_ctl.fill_limit = 32'h7fff_ffff;
+    loop_ctl.fill_limit = ShortTrimLimit;
     apply_inputs();
-    fill_response_check("reset gains, largest trim limit", sign * 10.0, -20.0 * PpmUnits, 3000);
+    fill_response_check("reset gains, trim limit 10 us", sign * 10.0, 20.0 * PpmUnits, 1500);
+    start(5);
+    fill_response_check("reset gains and trim limit", sign * 10.0, -20.0 * PpmUnits, 3000);
   endtask
 
   // tests
@@ -710,8 +734,9 @@ module bmcr_rate_est_tb;
     start(5);
     loop_ctl.fill_kp_shift = -6'sd8;
     loop_ctl.fill_ki_shift = -6'sd4;
+    loop_ctl.fill_limit = ShortTrimLimit;
     apply_inputs();
-    limit_samples = $itor(loop_ctl.fill_limit) / frame_units(1);
+    limit_samples = $itor(longint'(loop_ctl.fill_limit) <<< TrimShift) / frame_units(1);
     reset_plant(1, 50.0 * PpmUnits, 0.0, 0.3);
     reset_plant(2, -80.0 * PpmUnits, 0.0, -0.25);
     reset_plant(3, 10.0 * PpmUnits, 0.0, 1.5);
@@ -764,8 +789,6 @@ module bmcr_rate_est_tb;
   // error. At 192 kHz that is 128 ppm per sample, so a leftover fill error of 0.006 samples moves
   // the ratio by 0.8 ppm. The ratio is therefore checked against the talker plus the slope of
   // theta over the last rounds.
-  localparam int unsigned SlopeRounds = 20;
-
   task automatic test_overshoot();
     int unsigned width;
     longint theta_before[NumStreams];
@@ -799,8 +822,7 @@ module bmcr_rate_est_tb;
       for (int s = 1; s < NumStreams; s++) theta_before[s] = model.theta[s];
       run_rounds(SlopeRounds, 1'b1);
       for (int s = 1; s < NumStreams; s++) begin
-        slope_ppm = -$itor(model.theta[s] - theta_before[s]) /
-            ($itor(SlopeRounds * frames_per_meas) * frame_units(s)) * 1.0e6;
+        slope_ppm = trim_slope_ppm(s, theta_before[s], SlopeRounds);
         $display("%s: stream %0d fill trim slope %.3f ppm at rate %0d", test_name, s, slope_ppm, r);
         check_within($sformatf("stream %0d ratio offset at rate %0d (ppm)", s, r), ratio_ppm(s),
                      talker_offset[s] / PpmUnits + slope_ppm, 0.5);
@@ -1105,6 +1127,84 @@ module bmcr_rate_est_tb;
     end
   endtask
 
+  // The frame period of the product job is the one at the measurement's arrival. Product jobs
+  // are held off so that the measurements wait in their slots, and period_i moves in the cycle
+  // after each arrival, so a period taken later gives a product job that matches no measurement.
+  task automatic test_period_held();
+    int streams[$];
+    start(5);
+    for (int s = 1; s < NumStreams; s++) begin
+      reset_plant(s, $itor($urandom_range(0, 400)) * PpmUnits - 200.0 * PpmUnits, $itor(
+                  $urandom_range(0, 20000)) * 65536.0 - 10000.0 * 65536.0, 0.0);
+      stream_ctl[s].rate = bmcr_rate_e'($urandom_range(0, 2));
+      streams.push_back(s);
+    end
+    apply_inputs();
+    run_rounds(20, 1'b1);
+    for (int round = 0; round < 300; round++) begin
+      streams.shuffle();
+      ready_percent = 0;
+      foreach (streams[i]) begin
+        period = NominalPeriod + 32'($urandom_range(0, 400_000)) - 32'd200_000;
+        model.period = period;
+        send_meas(streams[i], 1'b0);
+        period = period + 32'd150_000;
+        model.period = period;
+        idle($urandom_range(0, 3));
+      end
+      idle($urandom_range(0, 40));
+      ready_percent = 100;
+      idle(spacing);
+      foreach (streams[i]) advance_plant(streams[i]);
+    end
+    period = NominalPeriod;
+    model.period = period;
+    drain();
+  endtask
+
+  // A fill error of ten samples within the reset trim limit and fill gains that drive the ratio
+  // into its clamp. The fill integrator holds while the ratio is clamped in its direction, so the
+  // fill comes back to its target without swinging past it by more than a few samples.
+  task automatic test_fill_authority();
+    int streams[$];
+    real fill_error;
+    real peak_past[NumStreams];
+    real sign[NumStreams];
+    int unsigned clamped[NumStreams];
+    start(5);
+    loop_ctl.fill_kp_shift = -6'sd4;
+    loop_ctl.fill_ki_shift = -6'sd7;
+    apply_inputs();
+    reset_plant(1, 40.0 * PpmUnits, 0.0, 10.0);
+    reset_plant(2, -40.0 * PpmUnits, 0.0, -10.0);
+    reset_plant(3, $itor($urandom_range(0, 400)) * PpmUnits - 200.0 * PpmUnits, 0.0, 0.0);
+    all_streams(streams);
+    for (int s = 0; s < NumStreams; s++) begin
+      peak_past[s] = 0.0;
+      sign[s] = fill_offset[s] >= 0.0 ? 1.0 : -1.0;
+      clamped[s] = 0;
+    end
+    for (int k = 0; k < 4000; k++) begin
+      run_round(streams, 1'b1);
+      for (int s = 1; s < 3; s++) begin
+        fill_error = fill_samples(s) - $itor(stream_ctl[s].fill_target);
+        if (-sign[s] * fill_error > peak_past[s]) peak_past[s] = -sign[s] * fill_error;
+        if (model.loop[s].sat_high || model.loop[s].sat_low) clamped[s]++;
+      end
+    end
+    drain();
+    for (int s = 1; s < 3; s++) begin
+      fill_error = fill_samples(s) - $itor(stream_ctl[s].fill_target);
+      $display("%s: stream %0d ratio clamped at %0d measurements, %0d fill integrator holds",
+               test_name, s, clamped[s], model.trim_holds[s]);
+      if (clamped[s] < 100 || model.trim_holds[s] < 100)
+        fail($sformatf("stream %0d: the ratio clamp and the hold of T were not exercised", s));
+      check_within($sformatf("stream %0d fill swing past the target (samples)", s), peak_past[s],
+                   0.0, 2.0);
+      check_within($sformatf("stream %0d end fill error (samples)", s), fill_error, 0.0, 0.5);
+    end
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -1130,6 +1230,8 @@ module bmcr_rate_est_tb;
       "unit_rate_latency": fork test_latency(); join
       "unit_rate_reset": fork test_reset(); join
       "unit_rate_random": fork test_random(); join
+      "unit_rate_period_held": fork test_period_held(); join
+      "unit_rate_fill_authority": fork test_fill_authority(); join
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();
