@@ -130,6 +130,7 @@ module bmcr_rate_est
   logic [Slots-1:0] slot_borrow_q;
   logic [ProdAW-1:0] slot_overshoot_q[Slots];
   logic signed [FillW-1:0] slot_fill_q[Slots];
+  logic [OperandW-1:0] slot_frame_q[Slots];
 
   // arrival: departure - due in two halves straight into a free slot
   logic [HalfW:0] arrive_low;
@@ -143,6 +144,13 @@ module bmcr_rate_est
   assign arrive_high = rate_meas_i.departure[HalfW+HighW-1:HalfW] -
       rate_meas_i.due[HalfW+HighW-1:HalfW];
   assign arrive = rate_meas_valid_i && resampled[rate_meas_i.stream];
+
+  // frame period operand of the report's own edge
+  logic [OperandW-1:0] arrive_frame;
+
+  assign arrive_frame = OperandW'((period_i >> frame_shift(
+      stream_ctl_i[rate_meas_i.stream].rate
+  )) >> FrameShift);
 
   // the slot in the sequencer is read in place and stays taken until the end
   always_comb begin
@@ -168,6 +176,7 @@ module bmcr_rate_est
         slot_borrow_q[k]    <= arrive_low[HalfW];
         slot_overshoot_q[k] <= rate_meas_i.overshoot[OvershootW-1:OvershootShift];
         slot_fill_q[k]      <= rate_meas_i.fill;
+        slot_frame_q[k]     <= arrive_frame;
       end
     end
   end
@@ -298,20 +307,14 @@ module bmcr_rate_est
     end
   end
 
-  // product job: overshoot times frame period; the period is taken when the
-  // sequence starts, which is after the same word-clock edge as the arrival
-  logic [OperandW-1:0] frame_q;
+  // product job: overshoot times frame period
+  logic [OperandW-1:0] frame;
 
-  always_ff @(posedge clk_i) begin
-    if (start) begin
-      frame_q <= OperandW
-          '((period_i >> frame_shift(stream_ctl_i[slot_stream_q[pick]].rate)) >> FrameShift);
-    end
-  end
+  assign frame = slot_frame_q[current_slot_q];
 
   assign prod_valid_o = state_q == SeqRequest;
   assign prod_o.a = slot_overshoot_q[current_slot_q];
-  assign prod_o.b = frame_q;
+  assign prod_o.b = frame;
 
   // bound of the shared comparator
   logic [HalfW-1:0] bound;
@@ -376,7 +379,7 @@ module bmcr_rate_est
       // the multiplier read a as signed, so an overshoot of two samples or
       // more takes b * 2^24 back, shifted like the product
       SeqOvershootHigh: begin
-        operand_y = {frame_q, ProductHighShift'(0)};
+        operand_y = {frame, ProductHighShift'(0)};
       end
       SeqUnderLow: begin
         operand_x = WorkW'(slot_low_q[current_slot_q]);
