@@ -310,7 +310,7 @@ Global registers
    * - 0x068
      - ``FILL_LIMIT``
      - RW
-     - trim limit, 2^-16 ns
+     - trim limit, 2^-8 ns
    * - 0x070
      - ``SERVO_FREQ``
      - RO
@@ -346,7 +346,7 @@ Registers reset to zero except these:
    * - ``FILL_SHIFTS``
      - ``KP_SHIFT`` 0, ``KI_SHIFT`` -2 (0x3E, a left shift)
    * - ``FILL_LIMIT``
-     - 655,360,000 (10 us)
+     - 655,360,000 (2.56 ms)
 
 Stream registers
 ~~~~~~~~~~~~~~~~

@@ -31,7 +31,7 @@ Rate estimator implementation
 
 The estimator has three measurement slots, because at most three streams are resampled at once and each sends at most one measurement per word-clock period. A measurement of stream s is reduced at the ports to ``departure - due`` modulo 2^48, as a low half of 32 bits, a high part of 16 bits and a borrow, and written into the lowest free slot with its stream number, its overshoot operand and its fill. A measurement of a stream that is not resampled in that cycle is dropped without a product job.
 
-One sequencer serves the full slots, lowest first, with a 34-bit adder, a 34-bit work register, a 32-bit register for E and one comparator. Each slot also takes the frame period operand, formed from ``period_i`` and the stream's rate in the cycle in which the measurement arrives. The sequencer issues the product job with the overshoot operand read from the slot and waits for the result. For an overshoot of two samples or more the multiplier has read the operand as negative, and one more adder step adds the frame operand shifted left by 11 to the shifted product. It then forms ``U - O - theta`` as a low pass of 32 bits and a high pass of which only 16 bits are kept, in which every subtraction keeps its own carry between the two, and saturates E. For a first measurement the sequence stops after U, which it writes into O, and clears theta and T. Otherwise it compares E with the lock thresholds and runs the fill loop, the ratio integrator and the ratio offset in turn. The work register shifts by eight or by one bit per cycle, so a shift by k takes ``k / 8 + k % 8`` cycles plus one, and a left shift saturates to 32 bits as it goes. The fill target, the codec latency, the loop shifts, thresholds and limits are read while the sequence runs.
+One sequencer serves the full slots, lowest first, with a 34-bit adder, a 34-bit work register, a 32-bit register for E and one comparator. Each slot also takes the frame period operand, formed from ``period_i`` and the stream's rate in the cycle in which the measurement arrives. The sequencer issues the product job with the overshoot operand read from the slot and waits for the result. For an overshoot of two samples or more the multiplier has read the operand as negative, and one more adder step adds the frame operand shifted left by 11 to the shifted product. It then forms ``U - O - (theta << 8)`` as a low pass of 32 bits and a high pass of which only 16 bits are kept, in which every subtraction keeps its own carry between the two, and saturates E. For a first measurement the sequence stops after U, which it writes into O, and clears theta and T. Otherwise it compares E with the lock thresholds and runs the fill loop, the ratio integrator and the ratio offset in turn. The work register shifts by eight or by one bit per cycle, so a shift by k takes ``k / 8 + k % 8`` cycles plus one, and a left shift saturates to 32 bits as it goes. The fill target, the codec latency, the loop shifts, thresholds and limits are read while the sequence runs.
 
 .. list-table::
    :header-rows: 1
@@ -45,11 +45,11 @@ One sequencer serves the full slots, lowest first, with a 34-bit adder, a 34-bit
    * - thresholds, fill error, trims, ratio integrator and offset
      - 15
    * - the four shifts
-     - 4 plus the shift cycles, 14 with the default gains and at most 40
+     - 4 plus the shift cycles, 19 with the default gains and at most 42
    * - total with the default gains
-     - 47
+     - 52
 
-The new state of a stream shows on its outputs one cycle after the sequence ends. The slot is read in place and stays taken until its measurement has been written, so a stream's next measurement must not arrive before then. A slot whose stream stops being resampled is emptied at once, except the one in the sequencer, which stays taken until the sequence ends. Three slots still suffice then, because the stream of that slot is no longer resampled and a stream that has just become resampled (the old reference) sends its first measurement after the next word-clock edge. With three resampled streams waiting at once the last one is written after three sequences, at most 222 cycles with any gains and prompt product jobs, which is far inside a word-clock period. A stream that stops being resampled while its measurement is in the sequencer abandons it. The product job still runs to its response, and nothing is written.
+The new state of a stream shows on its outputs one cycle after the sequence ends. The slot is read in place and stays taken until its measurement has been written, so a stream's next measurement must not arrive before then. A slot whose stream stops being resampled is emptied at once, except the one in the sequencer, which stays taken until the sequence ends. Three slots still suffice then, because the stream of that slot is no longer resampled and a stream that has just become resampled (the old reference) sends its first measurement after the next word-clock edge. With three resampled streams waiting at once the last one is written after three sequences, at most 228 cycles with any gains and prompt product jobs, which is far inside a word-clock period. A stream that stops being resampled while its measurement is in the sequencer abandons it. The product job still runs to its response, and nothing is written.
 
 A step sets the first flag of a stream at once, except for a stream whose measurement is in its slot. That stream's flag is set when the measurement has been written, so that the step takes effect after every measurement that arrived before it. While a stream is not resampled its ratio, R, the ratio offset, the saturation flags, the counts and the lock are held at zero, the first flag is set and its slot is emptied. O, theta and T are not cleared, because the first measurement loads them before any other use.
 
@@ -208,7 +208,7 @@ A change of theta moves the time at which the timestamp loop plays each index, s
      - 6.1 rad/s
      - 20
 
-The default ``FILL_KI_SHIFT`` of -2 keeps the fill loop at least 20 times slower than the timestamp loop at every rate. Its time constant is eight times longer with 1 ms packets and the ratio of bandwidths stays the same, so the fill shifts need no change there. Because a resampled stream starts at equilibrium and the timestamp loop is of type II, a talker drifting by 100 ppm leaves the fill level in place once the timestamp loop has settled. The transient phase error of that drift peaks at 0.3 us, or 0.015 samples at 48 kHz. The trim is limited to ``FILL_LIMIT`` (10 us by default, half a sample at 48 kHz).
+The default ``FILL_KI_SHIFT`` of -2 keeps the fill loop at least 20 times slower than the timestamp loop at every rate. Its time constant is eight times longer with 1 ms packets and the ratio of bandwidths stays the same, so the fill shifts need no change there. Because a resampled stream starts at equilibrium and the timestamp loop is of type II, a talker drifting by 100 ppm leaves the fill level in place once the timestamp loop has settled. The transient phase error of that drift peaks at 0.3 us, or 0.015 samples at 48 kHz. The trim is limited to ``FILL_LIMIT`` (2.56 ms by default, 123 samples at 48 kHz). A fill error that drives the timestamp loop into the ratio clamp, such as the ten samples left by a change of the network delay, is taken out at the slew of the clamped ratio, during which the fill integrator holds. Ten samples at 48 kHz take at least 217 ms with a talker 40 ppm fast, and the ratio returns to the talker's rate only some time after the slew. Without the hold, T winds up over the slew and the fill swings past the target by about as much as it started off.
 
 Acquisition and lock time
 -------------------------

@@ -646,16 +646,18 @@ Rate estimator
      - per stream
      - status
 
-One datapath serves the four streams in turn. Each stream has a ratio integrator R, an offset O of 48 bits, the trim theta and its fill integrator T, counters of good and bad errors, a lock state and a flag that marks its next measurement as the first. A stream that is not playing as a resampled stream, including the reference, holds ``ratio_o`` at one, R, O, theta and T at zero, the counts at zero and the first flag set. A step sets the first flag of every stream.
+One datapath serves the four streams in turn. Each stream has a ratio integrator R, an offset O of 48 bits, the trim theta and its fill integrator T (both signed 32 bits in units of 2^-8 ns), counters of good and bad errors, a lock state and a flag that marks its next measurement as the first. A stream that is not playing as a resampled stream, including the reference, holds ``ratio_o`` at one, R, O, theta and T at zero, the counts at zero and the first flag set. A step sets the first flag of every stream.
 
 A measurement of stream s is handled as follows:
 
 #. The overshoot is turned into time with both of its integer bits, so any overshoot below four samples is converted, although the scheduler sends none of two samples or more. It takes one product job and, for two samples or more, one addition: ``a = overshoot[33:10]`` and ``b = frame_period >> 9``, where the frame period is ``period_i`` shifted right by log2 of the stream's frames per group, and ``ov = (A * b) >> 13`` in 2^-16 ns, with A the 24 bits of a read as unsigned. The multiplier reads a as signed, so when ``overshoot[33]`` is set the estimator adds ``b << 11`` to ``(a * b) >>> 13``, which gives the same ov. ``period_i`` and the stream's rate are taken in the cycle in which the measurement arrives and are kept with it, so the product uses the period of the edge that the report belongs to, even when another edge is timestamped before the estimator starts the measurement. For a frame period below 2^31 (a word clock above 30.5 kHz) ov lies below the exact product of overshoot and frame period by less than 1,537 units (24 ps) for overshoots below two samples and by less than 2,561 units (40 ps) below four.
 #. ``U = departure - ov - due - (CODEC_LATENCY << 16)`` modulo 2^48, read as signed. Due times are extended against local time within 2^31 ns, late packets are dropped and a ring holds far less than a second of audio, so U keeps its true value for any codec latency below one second.
 #. If the first flag is set, ``O = U``, theta and T are zero, R stays zero and the flag is cleared. The stream starts at equilibrium and its ratio stays one. O holds the difference between the natural fill and the fill target, which can be far larger than the trim range.
-#. Otherwise ``E = sat32(U - O - theta)``, the difference taken modulo 2^48 and read as signed. ``P = E >>> RATE_KP_SHIFT`` and ``D = E >>> RATE_KI_SHIFT`` update R and the ratio offset exactly as the servo updates I and Y, with the fixed limit of 4,294,967 (1,000 ppm), and ``ratio = 2^32 + offset``. The fill error is ``F = fill - (FILL_TARGET << 16)`` in samples with 16 fraction bits, where fill is exactly the measurement's own ``fill`` field, never ``status_i``. With ``sh(v, k)`` an arithmetic right shift by k for k of zero or more, and a left shift by -k saturated to 32 bits otherwise, ``T = clamp(T + sh(F, FILL_KI_SHIFT), -M, M)`` and ``theta = clamp(-(T + sh(F, FILL_KP_SHIFT)), -M, M)`` with M = ``FILL_LIMIT``. Lock follows the servo with the same thresholds and ``LOCK_COUNT``, but the runs are counted in measurements of the stream, since the estimator has no tick. Its timestamp loop settles over tens of milliseconds at any packet interval, so a count of measurements never sets its lock time.
+#. Otherwise ``E = sat32(U - O - (theta << 8))``, the difference taken modulo 2^48 and read as signed. ``P = E >>> RATE_KP_SHIFT`` and ``D = E >>> RATE_KI_SHIFT`` update R and the ratio offset exactly as the servo updates I and Y, with the fixed limit of 4,294,967 (1,000 ppm), and ``ratio = 2^32 + offset``. The fill error is ``F = fill - (FILL_TARGET << 16)`` in samples with 16 fraction bits, where fill is exactly the measurement's own ``fill`` field, never ``status_i``. With ``sh(v, k)`` an arithmetic right shift by k for k of zero or more, and a left shift by -k saturated to 32 bits otherwise, ``W = sh(F, FILL_KI_SHIFT + 8)``, ``T = clamp(T + W, -M, M)`` and ``theta = clamp(-(T + sh(F, FILL_KP_SHIFT + 8)), -M, M)`` with M = ``FILL_LIMIT``. W is taken as zero when it is positive and the stream's saturation flag of the upper ratio limit is set, or negative and the flag of the lower limit is set, with the flags as the stream's previous update left them (the flags of the anti-windup of R). Lock follows the servo with the same thresholds and ``LOCK_COUNT``, but the runs are counted in measurements of the stream, since the estimator has no tick. Its timestamp loop settles over tens of milliseconds at any packet interval, so a count of measurements never sets its lock time.
 
 So a sample that leaves late raises the ratio and the stream reads faster, and a ring that holds more than its target lowers theta, which does the same.
+
+The fill loop holds the ring at its target by giving up the presentation-time alignment of the stream. Its trim moves the time at which each index leaves by up to ``FILL_LIMIT``, at most 8.39 ms and 2.56 ms at reset (123 samples at 48 kHz). A change of the network delay within that range is taken out of the fill, and the stream's samples then leave early or late against their presentation times by the change. Beyond it, theta stays at the limit and the fill keeps the rest. The trim acts through the timestamp loop, so the ratio clamp bounds the speed of the correction. A fill error of N samples needs at least ``N / (1,000 ppm - d)`` frames, where d is the talker's offset against the word clock in the direction of the correction. Ten samples at 48 kHz with a talker 40 ppm fast take at least 217 ms, whatever the fill gains. W is held while the ratio is clamped in its direction, because T would otherwise wind up over the slew and overshoot the target by as much again.
 
 The fill loop therefore sees one definition of fill, the one of section Scheduler, Fill: the commit index minus the read position in samples with 16 fraction bits, signed 32 bits, sampled in the frame that records the measurement and carried in the record as ``bmcr_meas_t.fill``. The stream's ``FILL`` register shows the same sample.
 

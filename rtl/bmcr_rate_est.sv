@@ -40,7 +40,9 @@ module bmcr_rate_est
   localparam int unsigned ProductShift = 13;
   localparam int unsigned ProductHighShift = ProdAW - ProductShift;
   localparam int unsigned CountW = 8;
-  localparam int unsigned FillShiftW = 6;
+  localparam int unsigned FillShiftW = 7;
+  localparam int unsigned TrimShift = 8;
+  localparam int unsigned MaxShift = 39;
   localparam int unsigned ShiftCountW = 6;
   localparam int unsigned LongShift = 8;
   localparam int unsigned ChainSteps = 4;
@@ -251,6 +253,13 @@ module bmcr_rate_est
   assign first = first_q[current_q];
   assign theta_current = theta_q[current_q];
 
+  // theta counts 2^-8 ns, and E takes it scaled to 2^-16 ns
+  logic [HalfW-1:0] theta_low;
+  logic [HalfW-1:0] theta_high;
+
+  assign theta_low  = {theta_current[HalfW-TrimShift-1:0], TrimShift'(0)};
+  assign theta_high = HalfW'($signed(theta_current[HalfW-1:HalfW-TrimShift]));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q        <= SeqIdle;
@@ -401,7 +410,7 @@ module bmcr_rate_est
       end
       SeqThetaLow: begin
         operand_x = WorkW'(work_q[HalfW-1:0]);
-        operand_y = WorkW'(theta_current);
+        operand_y = WorkW'(theta_low);
         subtract  = 1'b1;
         carry_in  = 1'b1;
       end
@@ -430,7 +439,7 @@ module bmcr_rate_est
       end
       SeqThetaHigh: begin
         operand_x = WorkW'(work_q[HalfW-1:0]);
-        operand_y = WorkW'({HalfW{theta_current[HalfW-1]}});
+        operand_y = WorkW'(theta_high);
         subtract  = 1'b1;
         carry_in  = chain_q[3];
       end
@@ -440,7 +449,12 @@ module bmcr_rate_est
         subtract  = 1'b1;
         carry_in  = 1'b1;
       end
-      SeqTrim, SeqTheta: begin
+      // the fill integrator holds while it would push the ratio further into its clamp
+      SeqTrim: begin
+        operand_x = WorkW'(trim_q[current_q]);
+        operand_y = windup ? '0 : work_q;
+      end
+      SeqTheta: begin
         operand_x = WorkW'(trim_q[current_q]);
         operand_y = work_q;
       end
@@ -531,8 +545,10 @@ module bmcr_rate_est
   assign shift_state = state_q inside {SeqShiftFillIntegral, SeqShiftFillProportional,
                                        SeqShiftIntegral, SeqShiftProportional};
 
-  // right shift by k, or a left shift by -k
-  function automatic logic [ShiftCountW:0] fill_shift(logic signed [FillShiftW-1:0] shift);
+  // right shift by k + 8, or a left shift by -(k + 8), since the trims count 2^-8 ns
+  function automatic logic [ShiftCountW:0] fill_shift(logic signed [FillShiftW-2:0] gain_shift);
+    logic signed [FillShiftW-1:0] shift;
+    shift = $signed({gain_shift[FillShiftW-2], gain_shift}) + $signed(FillShiftW'(TrimShift));
     if (shift[FillShiftW-1]) begin
       return {1'b1, ShiftCountW'(-shift)};
     end
@@ -786,7 +802,7 @@ module bmcr_rate_est
   // shifts end within their range
   a_shift_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      shift_state |-> shift_count_q <= ShiftCountW'(32));
+      shift_state |-> shift_count_q <= ShiftCountW'(MaxShift));
 
   // integrators, trim and ratio inside their clamps
   for (genvar s = 0; s < NumStreams; s++) begin : g_check
