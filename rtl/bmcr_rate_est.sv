@@ -40,7 +40,9 @@ module bmcr_rate_est
   localparam int unsigned ProductShift = 13;
   localparam int unsigned ProductHighShift = ProdAW - ProductShift;
   localparam int unsigned CountW = 8;
-  localparam int unsigned FillShiftW = 6;
+  localparam int unsigned FillShiftW = 7;
+  localparam int unsigned TrimShift = 8;
+  localparam int unsigned MaxShift = 39;
   localparam int unsigned ShiftCountW = 6;
   localparam int unsigned LongShift = 8;
   localparam int unsigned ChainSteps = 4;
@@ -130,6 +132,7 @@ module bmcr_rate_est
   logic [Slots-1:0] slot_borrow_q;
   logic [ProdAW-1:0] slot_overshoot_q[Slots];
   logic signed [FillW-1:0] slot_fill_q[Slots];
+  logic [OperandW-1:0] slot_frame_q[Slots];
 
   // arrival: departure - due in two halves straight into a free slot
   logic [HalfW:0] arrive_low;
@@ -143,6 +146,13 @@ module bmcr_rate_est
   assign arrive_high = rate_meas_i.departure[HalfW+HighW-1:HalfW] -
       rate_meas_i.due[HalfW+HighW-1:HalfW];
   assign arrive = rate_meas_valid_i && resampled[rate_meas_i.stream];
+
+  // frame period operand of the report's own edge
+  logic [OperandW-1:0] arrive_frame;
+
+  assign arrive_frame = OperandW'((period_i >> frame_shift(
+      stream_ctl_i[rate_meas_i.stream].rate
+  )) >> FrameShift);
 
   // the slot in the sequencer is read in place and stays taken until the end
   always_comb begin
@@ -168,6 +178,7 @@ module bmcr_rate_est
         slot_borrow_q[k]    <= arrive_low[HalfW];
         slot_overshoot_q[k] <= rate_meas_i.overshoot[OvershootW-1:OvershootShift];
         slot_fill_q[k]      <= rate_meas_i.fill;
+        slot_frame_q[k]     <= arrive_frame;
       end
     end
   end
@@ -242,6 +253,13 @@ module bmcr_rate_est
   assign first = first_q[current_q];
   assign theta_current = theta_q[current_q];
 
+  // theta counts 2^-8 ns, and E takes it scaled to 2^-16 ns
+  logic [HalfW-1:0] theta_low;
+  logic [HalfW-1:0] theta_high;
+
+  assign theta_low  = {theta_current[HalfW-TrimShift-1:0], TrimShift'(0)};
+  assign theta_high = HalfW'($signed(theta_current[HalfW-1:HalfW-TrimShift]));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q        <= SeqIdle;
@@ -298,20 +316,14 @@ module bmcr_rate_est
     end
   end
 
-  // product job: overshoot times frame period; the period is taken when the
-  // sequence starts, which is after the same word-clock edge as the arrival
-  logic [OperandW-1:0] frame_q;
+  // product job: overshoot times frame period
+  logic [OperandW-1:0] frame;
 
-  always_ff @(posedge clk_i) begin
-    if (start) begin
-      frame_q <= OperandW
-          '((period_i >> frame_shift(stream_ctl_i[slot_stream_q[pick]].rate)) >> FrameShift);
-    end
-  end
+  assign frame = slot_frame_q[current_slot_q];
 
   assign prod_valid_o = state_q == SeqRequest;
   assign prod_o.a = slot_overshoot_q[current_slot_q];
-  assign prod_o.b = frame_q;
+  assign prod_o.b = frame;
 
   // bound of the shared comparator
   logic [HalfW-1:0] bound;
@@ -376,7 +388,7 @@ module bmcr_rate_est
       // the multiplier read a as signed, so an overshoot of two samples or
       // more takes b * 2^24 back, shifted like the product
       SeqOvershootHigh: begin
-        operand_y = {frame_q, ProductHighShift'(0)};
+        operand_y = {frame, ProductHighShift'(0)};
       end
       SeqUnderLow: begin
         operand_x = WorkW'(slot_low_q[current_slot_q]);
@@ -398,7 +410,7 @@ module bmcr_rate_est
       end
       SeqThetaLow: begin
         operand_x = WorkW'(work_q[HalfW-1:0]);
-        operand_y = WorkW'(theta_current);
+        operand_y = WorkW'(theta_low);
         subtract  = 1'b1;
         carry_in  = 1'b1;
       end
@@ -427,7 +439,7 @@ module bmcr_rate_est
       end
       SeqThetaHigh: begin
         operand_x = WorkW'(work_q[HalfW-1:0]);
-        operand_y = WorkW'({HalfW{theta_current[HalfW-1]}});
+        operand_y = WorkW'(theta_high);
         subtract  = 1'b1;
         carry_in  = chain_q[3];
       end
@@ -437,7 +449,12 @@ module bmcr_rate_est
         subtract  = 1'b1;
         carry_in  = 1'b1;
       end
-      SeqTrim, SeqTheta: begin
+      // the fill integrator holds while it would push the ratio further into its clamp
+      SeqTrim: begin
+        operand_x = WorkW'(trim_q[current_q]);
+        operand_y = windup ? '0 : work_q;
+      end
+      SeqTheta: begin
         operand_x = WorkW'(trim_q[current_q]);
         operand_y = work_q;
       end
@@ -528,8 +545,10 @@ module bmcr_rate_est
   assign shift_state = state_q inside {SeqShiftFillIntegral, SeqShiftFillProportional,
                                        SeqShiftIntegral, SeqShiftProportional};
 
-  // right shift by k, or a left shift by -k
-  function automatic logic [ShiftCountW:0] fill_shift(logic signed [FillShiftW-1:0] shift);
+  // right shift by k + 8, or a left shift by -(k + 8), since the trims count 2^-8 ns
+  function automatic logic [ShiftCountW:0] fill_shift(logic signed [FillShiftW-2:0] gain_shift);
+    logic signed [FillShiftW-1:0] shift;
+    shift = $signed({gain_shift[FillShiftW-2], gain_shift}) + $signed(FillShiftW'(TrimShift));
     if (shift[FillShiftW-1]) begin
       return {1'b1, ShiftCountW'(-shift)};
     end
@@ -783,7 +802,7 @@ module bmcr_rate_est
   // shifts end within their range
   a_shift_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      shift_state |-> shift_count_q <= ShiftCountW'(32));
+      shift_state |-> shift_count_q <= ShiftCountW'(MaxShift));
 
   // integrators, trim and ratio inside their clamps
   for (genvar s = 0; s < NumStreams; s++) begin : g_check
