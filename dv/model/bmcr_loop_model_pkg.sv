@@ -105,14 +105,18 @@ package bmcr_loop_model_pkg;
       bad_count  = 0;
     endfunction
 
-    // anti-windup, clamps and flags
-    function void update(longint error, int unsigned kp, int unsigned ki, longint limit);
+    // anti-windup, clamps and flags; the servo also holds I while I + P lies beyond the limit
+    function void update(longint error, int unsigned kp, int unsigned ki, longint limit,
+                         bit hold_beyond = 0);
       longint proportional;
       longint step;
       longint sum;
       proportional = error >>> kp;
       step = error >>> ki;
       if ((sat_high && step > 0) || (sat_low && step < 0)) step = 0;
+      if (hold_beyond && ((step > 0 && integ + proportional > limit) ||
+                          (step < 0 && integ + proportional < -limit)))
+        step = 0;
       integ = clamp(integ + step, limit);
       sum = integ + proportional;
       sat_high = sum > limit;
@@ -173,6 +177,9 @@ package bmcr_loop_model_pkg;
     bit phase_error_known;
     int unsigned realigns;
     int unsigned words;
+    int unsigned last_kp;
+    int unsigned last_ki;
+    int unsigned gear_kp;
 
     function new();
       loop = new();
@@ -284,16 +291,42 @@ package bmcr_loop_model_pkg;
       return 1;
     endfunction
 
-    // gains in force, then lock counting with the bumpless gear change
+    // n of an update that comes a number of ticks after the previous one
+    function int unsigned interval_shift(int unsigned ticks);
+      if (ticks <= 1) return 0;
+      if (ticks == 2) return 1;
+      if (ticks <= 5) return 2;
+      if (ticks <= 11) return 3;
+      if (ticks <= 23) return 4;
+      return 5;
+    endfunction
+
+    function int unsigned proportional_shift(int unsigned register_shift, int unsigned n);
+      return (register_shift > n + 1) ? register_shift : n + 1;
+    endfunction
+
+    function int unsigned integral_shift(int unsigned register_shift, int unsigned n);
+      int reduced;
+      reduced = int'(register_shift) - int'(n);
+      return (reduced > int'(n) + 2) ? reduced : n + 2;
+    endfunction
+
+    // gains in force scaled by the ticks since the previous update, then lock counting with the
+    // bumpless gear change
     function void update(longint error);
+      int unsigned n;
       int unsigned kp_old;
       int unsigned ki;
       int unsigned kp_new;
-      kp_old = loop.locked ? loop_ctl.trk_kp_shift : loop_ctl.acq_kp_shift;
-      ki = loop.locked ? loop_ctl.trk_ki_shift : loop_ctl.acq_ki_shift;
-      loop.update(error, kp_old, ki, limit());
+      n = interval_shift(idle_ticks + 1);
+      kp_old = proportional_shift(loop.locked ? loop_ctl.trk_kp_shift : loop_ctl.acq_kp_shift, n);
+      ki = integral_shift(loop.locked ? loop_ctl.trk_ki_shift : loop_ctl.acq_ki_shift, n);
+      last_kp = kp_old;
+      last_ki = ki;
+      loop.update(error, kp_old, ki, limit(), 1'b1);
       if (loop.count(error, loop_ctl)) begin
-        kp_new = loop.locked ? loop_ctl.trk_kp_shift : loop_ctl.acq_kp_shift;
+        kp_new = proportional_shift(loop.locked ? loop_ctl.trk_kp_shift : loop_ctl.acq_kp_shift, n);
+        gear_kp = kp_new;
         loop.integ = clamp(loop.integ + (error >>> kp_old) - (error >>> kp_new), limit());
       end
     endfunction

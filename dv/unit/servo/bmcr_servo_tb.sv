@@ -99,6 +99,7 @@ module bmcr_servo_tb;
   bit gear_pending;
   longint gear_error;
   longint gear_word;
+  int unsigned gear_kp;
   int unsigned gear_checks;
   real record_phase[$];
   real record_linear[$];
@@ -163,16 +164,15 @@ module bmcr_servo_tb;
     repeat (cycles) @(negedge clk);
   endtask
 
-  // bumpless gear change: Y moves only by the terms of the gains in force at the next update
+  // Bumpless gear change: Y moves only by the terms of the gains in force at the next update. The
+  // change took its new P with the shift scaled to its own interval, and the next update may
+  // scale the same gains for another interval.
   task automatic check_gear_change(longint error_before, longint word_before, longint error_after,
-                                   longint word_after, bit lock_in_force);
+                                   longint word_after, int unsigned kp_before, int unsigned kp,
+                                   int unsigned ki);
     longint allowed;
     longint moved;
-    int unsigned kp;
-    int unsigned ki;
-    kp = lock_in_force ? loop_ctl.trk_kp_shift : loop_ctl.acq_kp_shift;
-    ki = lock_in_force ? loop_ctl.trk_ki_shift : loop_ctl.acq_ki_shift;
-    allowed = magnitude((error_after >>> kp) - (error_before >>> kp)) +
+    allowed = magnitude((error_after >>> kp) - (error_before >>> kp_before)) +
         magnitude(error_after >>> ki) + 2;
     moved = magnitude(word_after - word_before);
     gear_checks++;
@@ -220,10 +220,12 @@ module bmcr_servo_tb;
     // the update after a change of lock by the counts continues without a step
     if (issued && word_arrived && fresh_before && !step_before) begin
       if (gear_pending && !model.loop.sat_high && !model.loop.sat_low)
-        check_gear_change(gear_error, gear_word, model.phase_error, observed_word, lock_before);
+        check_gear_change(gear_error, gear_word, model.phase_error, observed_word, gear_kp,
+                          model.last_kp, model.last_ki);
       gear_pending = model.locked() != lock_before && magnitude(model.integ()) < model.limit();
       gear_error = model.phase_error;
       gear_word = observed_word;
+      gear_kp = model.gear_kp;
     end else if (model.holdover || step_before || !issued) begin
       gear_pending = 0;
     end
@@ -460,6 +462,10 @@ module bmcr_servo_tb;
     value.trk_ki_shift = ShiftW'(ki);
     set_loop(value);
     meas_every = every;
+
+    // the servo scales the registers' shifts to the measurement interval
+    kp = model.proportional_shift(kp, model.interval_shift(every));
+    ki = model.integral_shift(ki, model.interval_shift(every));
     linear_kp  = 2.0 ** (-$itor(kp));
     linear_ki  = 2.0 ** (-$itor(ki));
 
@@ -482,6 +488,15 @@ module bmcr_servo_tb;
     seen = measured_response(record_phase, every, band + quantum);
     $display("%s: %s, natural frequency %.4g rad/s, damping %.4g, measurement every %0d ticks",
              test_name, kind, theory.natural / 125e-6, theory.damping, every);
+
+    // The continuous loop holds only while g x Kp per update is small. Beyond 0.25, as the reset
+    // acquisition gains scaled to 1 ms packets give, the peak and settling are those of the
+    // sampled linear loop.
+    if (PhaseGain * $itor(every) * linear_kp > 0.25) begin
+      theory = measured_response(record_linear, every, band);
+      $display("%s: g x Kp %.3g per update, peak and settling taken from the sampled linear loop",
+               test_name, PhaseGain * $itor(every) * linear_kp);
+    end
 
     // sampled linear loop of the same gains
     deviation = 0.0;
@@ -539,8 +554,8 @@ module bmcr_servo_tb;
     start(5);
     loop_response("frequency step of 100 ppm at 1 ms", 0.0, -100.0 * PpmUnits, 0.0, 8, 7, 12, 4000);
     loop_response("phase step of 1 us at 1 ms", 1000.0 * 65536.0, 0.0, 0.0, 8, 7, 12, 4000);
-    loop_response("frequency step of 100 ppm at 1 ms, 1 ms acquisition gains", 0.0,
-                  -100.0 * PpmUnits, 0.0, 8, 5, 8, 2000);
+    loop_response("frequency step of 100 ppm at 1 ms, reset acquisition gains", 0.0,
+                  -100.0 * PpmUnits, 0.0, 8, 2, 5, 2000);
   endtask
 
   // closed loop until the lock has held for 200 ticks
