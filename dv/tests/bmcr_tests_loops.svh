@@ -540,7 +540,7 @@ endtask
 
 // change of reference between talkers 200 ppm apart
 localparam real LoopsSwitchDriftPpm = 100.0;
-localparam real LoopsSwitchLeadUs = 730.0;
+localparam real LoopsSwitchLeadUs = 580.0;
 localparam real LoopsSwitchFirstErrorNs = 15.0;
 localparam real LoopsSwitchPlayUs = 10_000.0;
 localparam real LoopsSwitchHoldUs = 10_000.0;
@@ -783,8 +783,10 @@ task automatic test_loops_ref_switch_200ppm();
   apb_write(RegCtrl, {26'd0, 2'd1, 4'd1});
   apb_write(RegCommit, 32'h10);
   switched = $realtime;
-  timing_wait_lock(switched, TimingLockLimitUs, $sformatf("%s relock", What), relock_us);
+  deadline = switched + 2_000.0 * 1000.0 * SimPerLocalNs;
+  while (timing_lock_fall.size() == falls && $realtime < deadline) wait_us(TimingPollUs);
   check(timing_lock_fall.size() > falls, $sformatf("%s: lock kept through the change", What));
+  timing_wait_lock(switched, TimingLockLimitUs, $sformatf("%s relock", What), relock_us);
   check(timing_ref_active == 2'd1, $sformatf("%s: STATUS.REF_ACTIVE %0d", What, timing_ref_active
         ));
 
