@@ -841,30 +841,32 @@ task automatic test_loops_ref_switch_200ppm();
        ));
   check(expected > 0, $sformatf("%s: no good run of LOCK_COUNT ticks after the change", What));
   check(seen > 0, $sformatf("%s: locked_o did not rise after the change", What));
-  check(seen >= expected, $sformatf(
+  if (expected > 0 && seen > 0) begin
+    check(seen >= expected, $sformatf(
         "%s: locked_o rose %0.1f us before the good run that started after the change reached LOCK_COUNT",
         What,
         timing_us_between(
             seen, expected
         )));
-  check(seen < expected + 20.0 * CorePeriodNs, $sformatf(
-        "%s: locked_o rose %0.1f us after the tick at which the good run reached LOCK_COUNT",
-        What,
-        timing_us_between(
-            expected, seen
-        )));
+    check(seen < expected + 20.0 * CorePeriodNs, $sformatf(
+          "%s: locked_o rose %0.1f us after the tick at which the good run reached LOCK_COUNT",
+          What,
+          timing_us_between(
+              expected, seen
+          )));
+  end
   check(ticks_after >= global_cfg.lock_count, $sformatf(
         "%s: lock %0d ticks after the change, LOCK_COUNT is %0d", What, ticks_after,
         global_cfg.lock_count));
 
   // every reference sample after lock leaves within 100 ns
-  check(timing_hist_aligned[1], $sformatf("%s: stream 1 does not play as the reference", What));
   timing_hist_open(1);
   fork
     timing_hold_lock(What);
   join_none
   wait_us(LoopsSwitchHoldUs);
   timing_hold_run = 1'b0;
+  check(timing_hist_aligned[1], $sformatf("%s: stream 1 does not play as the reference", What));
   worst_after = timing_hist_close(1, $sformatf("%s, after relock", What));
   check(timing_hist_failures[1] == 0, $sformatf(
         "%s: the new reference skipped or repeated a sample", What));
@@ -879,6 +881,158 @@ task automatic test_loops_ref_switch_200ppm();
        ));
 endtask
 
+// A glitch on the word clock a few bit clocks after an edge gives the time base a period of a
+// few bit clocks while the measurements of that edge wait in the rate estimator. Had the product
+// job taken that period, an overshoot o would be converted to almost nothing instead of o frames,
+// so E would carry o x 20.8 us. At the test's RATE_KP_SHIFT of 4 that is 850 ppm of P for an
+// overshoot of only 0.01 samples, and RATE_KI_SHIFT 9 leaves 5 ppm of it in R. Without the fault
+// an update moves the ratio by the P term of the timestamp noise, 1.3 ns x 2^16 / 2^4 or about
+// 1.2 ppm, and the ratios follow the servo's tracking noise. The glitch's own period and the one
+// after it are outside the scheduler's window, so they give no measurement. RATIO may therefore
+// move during the glitches by no more than its spread before them plus 5 ppm.
+localparam real LoopsGlitchBoundPpm = 5.0;
+localparam int unsigned LoopsGlitches = 12;
+
+bit loops_ratio_run;
+real loops_ratio_low[NumStreams];
+real loops_ratio_high[NumStreams];
+real loops_ratio_sum[NumStreams];
+int unsigned loops_ratio_reads[NumStreams];
+
+function automatic void loops_ratio_clear();
+  for (int unsigned s = 0; s < NumStreams; s++) begin
+    loops_ratio_low[s] = 1.0e9;
+    loops_ratio_high[s] = -1.0e9;
+    loops_ratio_sum[s] = 0.0;
+    loops_ratio_reads[s] = 0;
+  end
+endfunction
+
+task automatic loops_ratio_watch(int unsigned first, int unsigned last);
+  real ppm;
+  loops_ratio_run = 1'b1;
+  while (loops_ratio_run) begin
+    for (int unsigned s = first; s <= last; s++) begin
+      loops_read_ratio_ppm(s, ppm);
+      if (ppm < loops_ratio_low[s]) loops_ratio_low[s] = ppm;
+      if (ppm > loops_ratio_high[s]) loops_ratio_high[s] = ppm;
+      loops_ratio_sum[s] += ppm;
+      loops_ratio_reads[s]++;
+    end
+    wait_us(2.0);
+  end
+endtask
+
+// a second rising edge of the word clock at the given bit clock after the next regular one
+task automatic loops_wclk_glitch(int unsigned bits, output realtime regular, output realtime glitch);
+  @(posedge wclk);
+  regular = $realtime;
+  @(negedge bclk);
+  force wclk = 1'b0;
+  repeat (bits - 1) @(negedge bclk);
+  force wclk = 1'b1;
+  glitch = $realtime;
+  wclk_rise_times.push_back(local_at_now());
+  repeat (2) @(negedge bclk);
+  release wclk;
+endtask
+
+// three resampled streams with one-frame packets, so that every edge reports three measurements
+task automatic test_loops_glitch_period();
+  localparam string What = "glitch_period";
+  real took_us;
+  real mean[NumStreams];
+  real spread[NumStreams];
+  real moved;
+  realtime regular;
+  realtime glitch;
+  int unsigned waiting;
+  int unsigned bits[$];
+  watchdog_cycles = 64'd30_000_000;
+  timing_defaults();
+  global_cfg.rate_shifts = {19'd0, 5'd9, 3'd0, 5'd4};
+  timing_reference(0, 2, 0, 192, 48, 250_000);
+  port_mode[0] = PortUnchecked;
+  for (int unsigned s = 1; s < NumStreams; s++) begin
+    stream_cfg[s] = stream_on(2, Rate48k, 512 * s, 128, 48, 1, 250_000);
+    talker_cfg[s] = talker_default(PayloadRandom, 1, 32'(rng.next()));
+    talker_cfg[s].drift_ppm = -150.0 - 50.0 * real'(s);
+    port_mode[s] = PortUnchecked;
+  end
+  bmcr_loops_mon_pkg::clear();
+  bringup(0);
+  timing_clear_irq_status();
+  start_talkers(1'b0);
+  timing_watch_start();
+  timing_wait_lock(timing_enable_at, TimingLockLimitUs, What, took_us);
+  wait_us(12_000.0);
+
+  // spread of the settled ratios
+  loops_ratio_clear();
+  fork
+    loops_ratio_watch(1, NumStreams - 1);
+  join_none
+  wait_us(3_000.0);
+  loops_ratio_run = 1'b0;
+  wait_us(10.0);
+  for (int unsigned s = 1; s < NumStreams; s++) begin
+    mean[s] = loops_ratio_sum[s] / real'(loops_ratio_reads[s]);
+    spread[s] = loops_ratio_high[s] - mean[s];
+    if (mean[s] - loops_ratio_low[s] > spread[s]) spread[s] = mean[s] - loops_ratio_low[s];
+    note($sformatf("%s: stream %0d RATIO %0.3f ppm, %0.3f to %0.3f over %0d reads", What, s,
+                   mean[s], loops_ratio_low[s], loops_ratio_high[s], loops_ratio_reads[s]));
+  end
+
+  // glitches from 3 to 25 bit clocks after an edge, each followed by a quiet millisecond
+  loops_ratio_clear();
+  fork
+    loops_ratio_watch(1, NumStreams - 1);
+  join_none
+  waiting = 0;
+  for (int unsigned g = 0; g < LoopsGlitches; g++) begin
+    loops_wclk_glitch(3 + 2 * g, regular, glitch);
+    bits.push_back(3 + 2 * g);
+
+    // measurements that reached the estimator between the regular edge and the glitch
+    foreach (bmcr_loops_mon_pkg::rate_records[i])
+      if (bmcr_loops_mon_pkg::rate_records[i].at > regular &&
+          bmcr_loops_mon_pkg::rate_records[i].at < glitch)
+        waiting++;
+    wait_us(1_000.0);
+  end
+  wait_us(2_000.0);
+  loops_ratio_run = 1'b0;
+  wait_us(10.0);
+  note($sformatf("%s: %0d glitches, %0d measurements arrived between an edge and its glitch", What,
+                 LoopsGlitches, waiting));
+  check(waiting >= LoopsGlitches, $sformatf(
+        "%s: only %0d measurements arrived between an edge and its glitch", What, waiting));
+  for (int unsigned s = 1; s < NumStreams; s++) begin
+    moved = loops_ratio_high[s] - mean[s];
+    if (mean[s] - loops_ratio_low[s] > moved) moved = mean[s] - loops_ratio_low[s];
+    note($sformatf(
+         "%s: stream %0d RATIO %0.3f to %0.3f ppm over the glitches, %0.3f ppm from its mean before, bound %0.3f ppm",
+         What,
+         s,
+         loops_ratio_low[s],
+         loops_ratio_high[s],
+         moved,
+         spread[s] + LoopsGlitchBoundPpm
+         ));
+    check(moved <= spread[s] + LoopsGlitchBoundPpm, $sformatf(
+          "%s: stream %0d RATIO moved %0.3f ppm over the glitches, bound %0.3f ppm",
+          What,
+          s,
+          moved,
+          spread[s] + LoopsGlitchBoundPpm
+          ));
+    note($sformatf("figure %s stream %0d RATIO moved %0.3f ppm, bound %0.3f ppm", What, s, moved,
+                   spread[s] + LoopsGlitchBoundPpm));
+  end
+  timing_watch_run = 1'b0;
+  stop_talkers();
+endtask
+
 task automatic tests_loops_run(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -889,6 +1043,7 @@ task automatic tests_loops_run(input string name, output bit found);
     "lock_time_1ms": test_loops_lock_1ms(100.0);
     "lock_time_1ms_minus": test_loops_lock_1ms(-100.0);
     "ref_switch_200ppm": test_loops_ref_switch_200ppm();
+    "glitch_period": test_loops_glitch_period();
     default: found = 1'b0;
   endcase
 endtask
