@@ -28,7 +28,7 @@ Beatrice-MCR is a synchronous audio networking listener block in SystemVerilog. 
 - AXI4-Stream ingress with a sideband of stream, first-sample index and 32-bit ns presentation time, extended across the 4.29 s wrap against local time.
 - Late, missing, discontinuous, malformed and overrunning packets are dropped, zero-filled or resynchronized as the interface specifies, and counted. Two gaps closer than the mute ramp share one ramp.
 - One single-port jitter-buffer RAM of 12,288 words, partitioned into per-channel rings, with a first valid index so that a stream never plays unwritten words.
-- Media clock servo: a type-II PI loop from the reference stream's phase error to a 32-bit frequency word every 125 us, with acquisition and tracking gains, anti-windup, lock qualified over elapsed ticks, holdover and realignment.
+- Media clock servo: a type-II PI loop from the reference stream's phase error to a 32-bit frequency word every 125 us, with acquisition and tracking gains scaled to the packet interval, anti-windup, lock qualified over elapsed ticks, holdover and realignment.
 - Rate estimator: a timestamp loop and a slower fill loop per resampled stream, ratio clamped to 1 +/- 1,000 ppm, starting at equilibrium. The fill is sampled once per measurement, and the loop and the `FILL` register use the same sample.
 - Polyphase resampler with 64 taps, 128 phases and linear interpolation between phases, from a symmetric 8,193-point prototype stored as 4,096 coefficient and delta pairs.
 - Four TDM ports at 48, 96 or 192 kHz with 32-bit slots on a 24.576 MHz bit clock. A word-clock period of the wrong length costs only the group it cuts, and later groups leave at their own edges.
@@ -73,9 +73,9 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 
 | figure | target | result | measured by |
 |---|---|---|---|
-| lock from a synthesizer 100 ppm off, acquisition gains, 125 us packets | within 20 ms | 12.5 ms (+100 ppm), 11.0 ms (-100 ppm) | `make test TEST=lock_time`, `TEST=lock_time_minus` |
-| lock as above with 1 ms packets | within 20 ms | no lock (missed, see the known issues) | `make test TEST=lock_time_1ms`, `TEST=lock_time_1ms_minus` |
-| reference departure after lock | within +/-100 ns of due time plus codec latency | worst 3.9 ns over 960 frames of 16 channels | `make test TEST=departure` |
+| lock from a synthesizer 100 ppm off, acquisition gains, 125 us packets | within 20 ms | 10.9 ms (+100 ppm), 9.3 ms (-100 ppm) | `make test TEST=lock_time`, `TEST=lock_time_minus` |
+| lock as above with 1 ms packets | within 20 ms | 13.8 ms (+100 ppm), 12.8 ms (-100 ppm) | `make test TEST=lock_time_1ms`, `TEST=lock_time_1ms_minus` |
+| reference departure after lock | within +/-100 ns of due time plus codec latency | worst 5.4 ns over 960 frames of 16 channels | `make test TEST=departure` |
 | buffer fill, talkers at +100 and -100 ppm | within +/-2 samples of target, no slips | 47.2 to 47.8 samples for a target of 48, no slip | `make test TEST=fill_settle` |
 | THD+N, 997 Hz at -1 dBFS, ratio 1 +/- 200 ppm | -100 dB or better | -118.4 dB | `make test TEST=unit_resampler_thd_minus200`, `TEST=unit_resampler_thd_plus200` |
 | worst image, tones 1 to 20 kHz, ratio 1 +/- 200 ppm | -75 dB or below | -99.4 dB (20 kHz tone) | `make test TEST=unit_resampler_images_minus200`, `TEST=unit_resampler_images_plus200` |
@@ -98,14 +98,16 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
 - Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 3,147 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,130 against 6,000), and in the rate estimator (5,364 against 4,400). This leaves little margin for layout buffering.
-- `lock_time_1ms`, `lock_time_1ms_minus`, `unit_servo_lock_time_1ms`: with 1 ms packets and the reset acquisition gains the loop gain is too high (one measurement per eight ticks), the phase error swings by about +/-500 ns and no lock comes within 20 ms. Lock is now qualified over elapsed ticks, which the 1 ms case needed but which does not settle the loop; the best figure is still no lock within the tests' 40 ms wait.
+- Servo lock margin with 1 ms packets: over the half frame of starting errors the unit test's worst lock is 16.0 ms after the first tick, and a fixed-point model gives 17.0 ms when every word takes effect one tick after its measurement. With the 2.3 ms that the reference takes to start playing after the enable, little of the 20 ms target is left. A 100 ppm frequency step after lock peaks at 88 to 100 ns of phase error with 1 ms packets in the same model.
+- Servo gear change at unlock: the integrator takes `I + P_old - P_new` with the unclamped proportional terms, so an unlock from a large error (a phase step of some microseconds) sets it to the opposite limit. In a fixed-point model of a 5 us phase step this delays the relock by 0.9 ms.
+- Servo before holdover: the last word, proportional term included, is held for `HOLDOVER_TICKS` (10 ms) after the reference is lost, which with the tracking gains is about 1 ppm per ns of the last phase error. The first update after holdover or after a late first measurement uses the gains for 24 ticks or more, which are far smaller.
 - `fill_offset`, `fill_offset_minus`: after the network delay moves by ten frames the fill stays 7.25 samples over or 10.6 under its target, because the fill loop's trim is limited to `FILL_LIMIT` (at most 1.57 samples at 48 kHz) and the stream keeps its presentation time. Fill within +/-2 samples holds only while the network delay stays near the one at the stream's start.
 - `unit_timebase_reset`, `unit_timebase_random`: the time base pulses a false word-clock edge about three cycles after a core reset released with the word clock high, and stamps the first rise after a reset up to half an increment late.
 - `unit_timebase_tick`: the servo tick comes three cycles after the first cycle whose local time reaches the grid point, where the specification names that cycle.
 - `commit_random`: after one stream's ring shrinks by a commit, resampled streams that the commit did not touch play a few single wrong frames. The cause is not found.
 - `period_bounds`: after its rounds of word-clock periods shorter than 512 bit clocks, in which the next edge is held off so that the count wraps, the reference later ramps down and realigns. The likely cause, a report of a period that a wrap started being paired with the last edge's timestamp, is not proven.
 - `unit_rate_overshoot`: with each unit test run as a process of its own, the drawn stimulus changed and one stream's ratio ends 0.8 ppm from the model's, outside the test's 0.5 ppm tolerance. Not analysed.
-- Review findings not fixed (the design review document has each): lock runs of the servo survive a change of reference, a realignment and holdover (C8); a measurement record across a change of reference has no defined output (C9); `FILL` runs one period ahead of the fill loop's use of it (C10); the rate estimator takes the frame period when a measurement starts (C3); `FREQ_LIMIT` above about 3,906 ppm stops the measurements (C4).
+- Review findings not fixed (the design review document has each): a measurement record across a change of reference has no defined output (C9); `FILL` runs one period ahead of the fill loop's use of it (C10); the rate estimator takes the frame period when a measurement starts (C3); `FREQ_LIMIT` above about 3,906 ppm stops the measurements (C4).
 - Mutants m15, m24, m39, m41 and m45 survive their tests and are not in CI. m24 is equivalent by reasoning but not proved, and m45 is left with one partition unproved by the equivalence checker.
 - `make coverage` is not in CI: the whole list under Verilator needs 40 minutes to two hours of CPU time, mainly because the top-level testbench simulates only 55 to 160 us a second there. The coverage figures above were measured in batches on the RTL before the area work and the fault fixes, not on this release's RTL, and the tests listed as known failures are not excused by the coverage runner.
 - Timestamps one group apart or closer at a ratio above one (96 and 192 kHz with short packets) do not each give a measurement: a timestamp passed in a group that already holds a record is dropped.
