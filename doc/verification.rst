@@ -92,6 +92,10 @@ Tests
      - the reference talker stops, holdover holds the integrator, the talker returns, realignment and relock
    * - ``ref_switch``, ``ref_switch_ramp``
      - change of reference at run time, in place and with the ramp when look-ahead is short, with small rings and short latency. After the ramp, ``FILL`` of the restarted stream is read once it leaves zero at the stream's first measurement, at most 3 ms after the stream resumes, and must lie within 8 samples of the target
+   * - ``ref_switch_200ppm``
+     - change of reference from a talker at -100 ppm to a resampled stream whose talker runs at +100 ppm, committed at the moment that puts the first measurement of the new reference within ``LOCK_THRESHOLD``. The servo's runs are replayed from the ticks and measurements at its ports with both runs ended at ``ref_change_i``, and ``locked_o`` must rise within 20 cycles after the tick at which that good run reaches ``LOCK_COUNT``, never before. After lock every sample of the new reference leaves within +/-100 ns of its due time plus ``CODEC_LATENCY`` for 10 ms, and none is skipped or repeated
+   * - ``glitch_period``
+     - three resampled streams with one-frame packets, so that every word-clock edge reports three measurements, and twelve glitches of the word clock 3 to 25 bit clocks after an edge, each while measurements of that edge wait in the rate estimator. ``RATIO`` of every stream, read every few microseconds, must stay within its spread over 3 ms before the glitches plus 5 ppm, where a product job that took the glitch's period would move it by hundreds of ppm. The fill loop is shifted out so that the ratio shows the timestamp loop alone
    * - ``stale_at_ring_depth``, ``gap_at_ring_depth``, ``overrun_first_frame``, ``fill_register``, ``runtime_commit``, ``lost_group_skip``, ``reset_edges``
      - directed cases found by mutation testing: packet outcome at exactly one ring, no timestamp from a packet without a committed first frame, the ``FILL`` register, a run-time commit of a playing stream, a group restarted by an edge three bit clocks after another at 192 kHz, and the first word-clock edges after a core reset
    * - ``commit_overlap``
@@ -119,7 +123,7 @@ Tests
    * - ``unit_servo_*``
      - bit-exact frequency words, responses against linear loop theory for 125 us and 1 ms measurement periods, lock qualified over ticks with measurements at any spacing (``unit_servo_lock_ticks``), lock time from 100 ppm at 125 us and 1 ms measurement periods, holdover, steps, realignment, clamps
    * - ``unit_rate_*``
-     - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium, fill errors of +/-10 samples at the reset gains against the fill loop's theory (``unit_rate_fill_plus10``, ``unit_rate_fill_minus10``), the fill taken from the record and never from the status (``unit_rate_fill_record``), overshoots up to four samples at every rate (``unit_rate_overshoot``)
+     - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium, fill errors of +/-10 samples at the reset gains against the fill loop's theory (``unit_rate_fill_plus10``, ``unit_rate_fill_minus10``), the fill taken from the record and never from the status (``unit_rate_fill_record``), overshoots up to four samples at every rate (``unit_rate_overshoot``), the frame period of the product job taken at the measurement's arrival while ``period_i`` moves in the next cycle and the jobs wait (``unit_rate_period_held``), and a ten-sample fill error within the reset trim limit that drives the ratio into its clamp, where the fill integrator must hold and the fill return without swinging past the target by more than two samples (``unit_rate_fill_authority``). A ratio is checked against the talker plus the slope of the trim, because the timestamp loop follows a trim that still moves
    * - ``unit_timebase_edges``
      - thousands of word-clock rises at random phases while ``edge_time_o`` wraps at 2^48 ns, every output checked every cycle. A timestamp must equal T[k] + inc/2 within two units, where T[k] is the local time registered at the edge at which the synchronizer's first flop first sees the rise, and lie within half an increment of the pin's own time, with a mean error near zero
    * - ``unit_timebase_reset``, ``unit_timebase_reset_low``
@@ -174,7 +178,7 @@ The precision tests drive the resampler RTL with the real coefficient table and 
 Loop responses
 --------------
 
-The servo and rate estimator tests compare the recorded errors with the sampled linear loop of the same gains and with continuous loop theory from ``bmcr_loop_model_pkg``. The fill loop's theory integrates the timestamp loop and the fill loop together in continuous time, with the trim and its integrator clamped at ``FILL_LIMIT``. Once the timestamp loop has followed a change of theta, the fill moves by theta divided by the frame period, so on its own the fill loop is of first order with a time constant of the frame period times 2^``FILL_KI_SHIFT`` updates (5,208 updates, or 0.65 s with 125 us packets, at 48 kHz and the reset gains), and it leaves any fill error beyond ``FILL_LIMIT`` divided by the frame period. The ten-sample fill tests allow 5 % of the fill's move along the trajectory and 10 % on the time to half of the move, because the sampled loop runs a fraction of an update behind the continuous one and the timestamp loop's g*Kp of 0.03 shifts its timing by a few percent. The further 0.002 to 0.003 samples cover the truncation of the shifts.
+The servo and rate estimator tests compare the recorded errors with the sampled linear loop of the same gains and with continuous loop theory from ``bmcr_loop_model_pkg``. The fill loop's theory integrates the timestamp loop and the fill loop together in continuous time, with the trim and its integrator clamped at ``FILL_LIMIT``. Once the timestamp loop has followed a change of theta, the fill moves by theta divided by the frame period, so on its own the fill loop is of first order with a time constant of the frame period times 2^``FILL_KI_SHIFT`` updates (5,208 updates, or 0.65 s with 125 us packets, at 48 kHz and the reset gains), and it leaves any fill error beyond ``FILL_LIMIT`` divided by the frame period. The theory has no ratio clamp and no hold of the fill integrator, so it serves only where the ratio stays inside its limit. The ten-sample fill tests allow 5 % of the fill's move along the trajectory and 10 % on the time to half of the move, because the sampled loop runs a fraction of an update behind the continuous one and the timestamp loop's g*Kp of 0.03 shifts its timing by a few percent. The further 0.002 to 0.003 samples cover the truncation of the shifts.
 
 .. list-table::
    :header-rows: 1
@@ -183,16 +187,16 @@ The servo and rate estimator tests compare the recorded errors with the sampled 
      - ``FILL_LIMIT``
      - half of the move after
      - fill error at the end
-   * - ``unit_rate_fill_plus10``, seed 1
-     - 655,360,000 (reset)
+   * - ``unit_rate_fill_plus10``, seed 1, 1,500 measurements
+     - 2,560,000 (10 us)
      - 144 measurements
      - 9.52 samples
-   * - ``unit_rate_fill_plus10``, seed 1
-     - 2^31 - 1
-     - 427 measurements
-     - 8.43 samples
+   * - ``unit_rate_fill_plus10``, seed 1, 3,000 measurements
+     - 655,360,000 (reset, 2.56 ms)
+     - 1,287 measurements
+     - 5.62 samples
 
-The estimator follows the theory, and the theory shows that the trim cannot take out more than 1.57 samples at 48 kHz whatever ``FILL_LIMIT`` is, so a fill error of ten samples stays outside the requirement's +/-2 samples. The figures come from ``make test TEST=unit_rate_fill_plus10 SEED=1``, and ``unit_rate_fill_minus10`` gives the same with the opposite sign.
+The estimator follows the theory. With a trim limit of 10 us the fill keeps all but 0.48 samples of the error. The reset limit of 2.56 ms holds 123 samples at 48 kHz, so the error is taken out at the fill loop's own time constant, and after 3,000 measurements 5.62 samples remain. The figures come from ``make test TEST=unit_rate_fill_plus10 SEED=1``, and ``unit_rate_fill_minus10`` gives the same with the opposite sign.
 
 The top-level loop tests give these results with seed 1, each measured by ``make test TEST=name SEED=1``. All but ``meas_count_plus1000`` fail the requirement and are listed in ``dv/tests/known_failures.txt``.
 

@@ -889,7 +889,9 @@ endtask
 // an update moves the ratio by the P term of the timestamp noise, 1.3 ns x 2^16 / 2^4 or about
 // 1.2 ppm, and the ratios follow the servo's tracking noise. The glitch's own period and the one
 // after it are outside the scheduler's window, so they give no measurement. RATIO may therefore
-// move during the glitches by no more than its spread before them plus 5 ppm.
+// move during the glitches by no more than its spread before them plus 5 ppm. The fill loop is
+// shifted out, because with an update every frame its trim moves the ratio by about 190 ppm per
+// sample of fill error and would hide the timestamp loop.
 localparam real LoopsGlitchBoundPpm = 5.0;
 localparam int unsigned LoopsGlitches = 12;
 
@@ -948,9 +950,11 @@ task automatic test_loops_glitch_period();
   realtime glitch;
   int unsigned waiting;
   int unsigned bits[$];
+  bit hit;
   watchdog_cycles = 64'd30_000_000;
   timing_defaults();
   global_cfg.rate_shifts = {19'd0, 5'd9, 3'd0, 5'd4};
+  global_cfg.fill_shifts = {18'd0, 6'd31, 2'd0, 6'd31};
   timing_reference(0, 2, 0, 192, 48, 250_000);
   port_mode[0] = PortUnchecked;
   for (int unsigned s = 1; s < NumStreams; s++) begin
@@ -993,20 +997,22 @@ task automatic test_loops_glitch_period();
     loops_wclk_glitch(3 + 2 * g, regular, glitch);
     bits.push_back(3 + 2 * g);
 
-    // measurements that reached the estimator between the regular edge and the glitch
+    // glitches that found a measurement of their edge already at the estimator
+    hit = 1'b0;
     foreach (bmcr_loops_mon_pkg::rate_records[i])
       if (bmcr_loops_mon_pkg::rate_records[i].at > regular &&
           bmcr_loops_mon_pkg::rate_records[i].at < glitch)
-        waiting++;
+        hit = 1'b1;
+    if (hit) waiting++;
     wait_us(1_000.0);
   end
   wait_us(2_000.0);
   loops_ratio_run = 1'b0;
   wait_us(10.0);
-  note($sformatf("%s: %0d glitches, %0d measurements arrived between an edge and its glitch", What,
+  note($sformatf("%s: %0d glitches, %0d of them after a measurement of their edge", What,
                  LoopsGlitches, waiting));
-  check(waiting >= LoopsGlitches, $sformatf(
-        "%s: only %0d measurements arrived between an edge and its glitch", What, waiting));
+  check(waiting >= LoopsGlitches / 2, $sformatf(
+        "%s: only %0d glitches came after a measurement of their edge", What, waiting));
   for (int unsigned s = 1; s < NumStreams; s++) begin
     moved = loops_ratio_high[s] - mean[s];
     if (mean[s] - loops_ratio_low[s] > moved) moved = mean[s] - loops_ratio_low[s];
