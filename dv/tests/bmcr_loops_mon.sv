@@ -14,6 +14,15 @@ package bmcr_loops_mon_pkg;
   record_t ref_records[$];
   int unsigned ratio_changes[NumStreams];
 
+  // product jobs of the rate estimator, and the frame operand each arrival expects
+  typedef struct {
+    realtime at;
+    bmcr_prod_req_t request;
+  } product_t;
+
+  product_t expected_products[$];
+  product_t issued_products[$];
+
   // servo events
   realtime servo_ticks[$];
   realtime servo_ref_changes[$];
@@ -24,6 +33,8 @@ package bmcr_loops_mon_pkg;
     rate_records.delete();
     ref_records.delete();
     foreach (ratio_changes[s]) ratio_changes[s] = 0;
+    expected_products.delete();
+    issued_products.delete();
     servo_ticks.delete();
     servo_ref_changes.delete();
     servo_lock_rises.delete();
@@ -38,12 +49,37 @@ module bmcr_loops_rate_mon
     input logic clk_i,
     input logic rst_ni,
     input logic rate_meas_valid_i,
-    input bmcr_meas_t rate_meas_i
+    input bmcr_meas_t rate_meas_i,
+    input logic [PeriodW-1:0] period_i,
+    input bmcr_stream_ctl_t stream_ctl_i[NumStreams],
+    input logic prod_valid_o,
+    input logic prod_ready_i,
+    input bmcr_prod_req_t prod_o
 );
 
+  // the operands of the specification, with period_i and the rate of the arrival cycle
+  function automatic bmcr_prod_req_t expected_request(bmcr_meas_t meas);
+    bmcr_prod_req_t request;
+    logic [PeriodW-1:0] frame_period;
+    logic [63:0] overshoot;
+    case (stream_ctl_i[meas.stream].rate)
+      Rate96k: frame_period = period_i >> 1;
+      Rate192k: frame_period = period_i >> 2;
+      default: frame_period = period_i;
+    endcase
+    overshoot = 64'(meas.overshoot);
+    request.a = {1'b0, overshoot[33:10]};
+    request.b = ProdBW'(frame_period >> 9);
+    return request;
+  endfunction
+
   always @(posedge clk_i) begin
-    if (rst_ni === 1'b1 && rate_meas_valid_i === 1'b1)
+    if (rst_ni === 1'b1 && rate_meas_valid_i === 1'b1) begin
       bmcr_loops_mon_pkg::rate_records.push_back('{$realtime, rate_meas_i});
+      bmcr_loops_mon_pkg::expected_products.push_back('{$realtime, expected_request(rate_meas_i)});
+    end
+    if (rst_ni === 1'b1 && prod_valid_o === 1'b1 && prod_ready_i === 1'b1)
+      bmcr_loops_mon_pkg::issued_products.push_back('{$realtime, prod_o});
   end
 
 endmodule
@@ -81,7 +117,12 @@ bind bmcr_rate_est bmcr_loops_rate_mon loops_rate_mon (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .rate_meas_valid_i(rate_meas_valid_i),
-    .rate_meas_i(rate_meas_i)
+    .rate_meas_i(rate_meas_i),
+    .period_i(period_i),
+    .stream_ctl_i(stream_ctl_i),
+    .prod_valid_o(prod_valid_o),
+    .prod_ready_i(prod_ready_i),
+    .prod_o(prod_o)
 );
 
 bind bmcr_servo bmcr_loops_servo_mon loops_servo_mon (

@@ -893,7 +893,48 @@ endtask
 // shifted out, because with an update every frame its trim moves the ratio by about 190 ppm per
 // sample of fill error and would hide the timestamp loop.
 localparam real LoopsGlitchBoundPpm = 5.0;
-localparam int unsigned LoopsGlitches = 12;
+localparam int unsigned LoopsGlitches = 24;
+
+// Product jobs from a time on that carry no operands of a measurement which arrived before them,
+// with the frame period of its arrival cycle. Jobs are served by slot, so any pending arrival may
+// match.
+function automatic int unsigned loops_unmatched_products(realtime from, output int unsigned jobs);
+  bmcr_loops_mon_pkg::product_t pending[$];
+  int unsigned unmatched;
+  int unsigned cursor;
+  int found;
+  unmatched = 0;
+  cursor = 0;
+  jobs = 0;
+  foreach (bmcr_loops_mon_pkg::issued_products[i]) begin
+    if (bmcr_loops_mon_pkg::issued_products[i].at < from) continue;
+    while (cursor < bmcr_loops_mon_pkg::expected_products.size() &&
+           bmcr_loops_mon_pkg::expected_products[cursor].at <=
+           bmcr_loops_mon_pkg::issued_products[i].at) begin
+      if (bmcr_loops_mon_pkg::expected_products[cursor].at >= from - 20_000.0 * SimPerLocalNs)
+        pending.push_back(bmcr_loops_mon_pkg::expected_products[cursor]);
+      cursor++;
+    end
+    jobs++;
+    found = -1;
+    foreach (pending[j])
+      if (found < 0 && pending[j].request == bmcr_loops_mon_pkg::issued_products[i].request)
+        found = j;
+    if (found >= 0) begin
+      pending.delete(found);
+    end else begin
+      unmatched++;
+      if (unmatched <= 3)
+        fail($sformatf(
+             "glitch_period: product job a=%0d b=%0d at %0t matches no measurement with the frame period of its arrival",
+             bmcr_loops_mon_pkg::issued_products[i].request.a,
+             bmcr_loops_mon_pkg::issued_products[i].request.b,
+             bmcr_loops_mon_pkg::issued_products[i].at
+             ));
+    end
+  end
+  return unmatched;
+endfunction
 
 bit loops_ratio_run;
 real loops_ratio_low[NumStreams];
@@ -939,7 +980,71 @@ task automatic loops_wclk_glitch(int unsigned bits, output realtime regular, out
   release wclk;
 endtask
 
-// three resampled streams with one-frame packets, so that every edge reports three measurements
+// U of each measurement of stream s from a time on, departure minus the overshoot at the frame
+// period of its arrival, minus due and CODEC_LATENCY, in ns. Returns the largest distance from the
+// first one and reports where it lies.
+function automatic real loops_offset_spread(int unsigned s, realtime from, string what);
+  longint units;
+  longint first;
+  longint overshoot_units;
+  real worst;
+  real distance;
+  bit seen;
+  int worst_at;
+  bmcr_loops_mon_pkg::product_t expected;
+  seen = 1'b0;
+  worst = 0.0;
+  worst_at = -1;
+  foreach (bmcr_loops_mon_pkg::rate_records[i]) begin
+    if (bmcr_loops_mon_pkg::rate_records[i].at < from ||
+        bmcr_loops_mon_pkg::rate_records[i].meas.stream != StreamW'(s))
+      continue;
+    expected = bmcr_loops_mon_pkg::expected_products[i];
+    overshoot_units = (longint'(expected.request.a) & 64'hff_ffff) * longint'(expected.request.b) >>> 13;
+    units = longint'(bmcr_loops_mon_pkg::rate_records[i].meas.departure -
+                     bmcr_loops_mon_pkg::rate_records[i].meas.due) - overshoot_units -
+        (longint'($signed(global_cfg.codec_latency_ns)) <<< FracW);
+    if (!seen) first = units;
+    seen = 1'b1;
+    distance = real'(units - first) / 65536.0;
+    if (distance < 0.0) distance = -distance;
+    if (distance > worst) begin
+      worst = distance;
+      worst_at = i;
+    end
+  end
+  if (worst_at < 0) return worst;
+  note($sformatf("%s: stream %0d U moves by up to %0.1f ns from its first value over the glitches",
+                 what, s, worst));
+
+  // the records of the stream around the worst one
+  for (int i = worst_at - 40; i <= worst_at + 40; i++) begin
+    if (i < 0 || i >= bmcr_loops_mon_pkg::rate_records.size() ||
+        bmcr_loops_mon_pkg::rate_records[i].meas.stream != StreamW'(s))
+      continue;
+    expected = bmcr_loops_mon_pkg::expected_products[i];
+    overshoot_units = (longint'(expected.request.a) & 64'hff_ffff) * longint'(expected.request.b) >>> 13;
+    units = longint'(bmcr_loops_mon_pkg::rate_records[i].meas.departure -
+                     bmcr_loops_mon_pkg::rate_records[i].meas.due) - overshoot_units -
+        (longint'($signed(global_cfg.codec_latency_ns)) <<< FracW);
+    note($sformatf(
+         "%s: stream %0d measurement at %0t, due %0d ns, departure - due %0.1f ns, overshoot 0x%09h, frame operand %0d, U - first %0.1f ns",
+         what,
+         s,
+         bmcr_loops_mon_pkg::rate_records[i].at,
+         bmcr_loops_mon_pkg::rate_records[i].meas.due[TimeW-1:FracW],
+         real'(longint'(bmcr_loops_mon_pkg::rate_records[i].meas.departure -
+                        bmcr_loops_mon_pkg::rate_records[i].meas.due)) / 65536.0,
+         bmcr_loops_mon_pkg::rate_records[i].meas.overshoot,
+         expected.request.b,
+         real'(units - first) / 65536.0
+         ));
+  end
+  return worst;
+endfunction
+
+// Three resampled streams of 16 channels with one-frame packets, so that every edge reports three
+// measurements while the resampler's jobs keep the multiplier busy and the product jobs wait.
 task automatic test_loops_glitch_period();
   localparam string What = "glitch_period";
   real took_us;
@@ -949,7 +1054,9 @@ task automatic test_loops_glitch_period();
   realtime regular;
   realtime glitch;
   int unsigned waiting;
-  int unsigned bits[$];
+  int unsigned jobs;
+  int unsigned unmatched;
+  realtime glitches_from;
   bit hit;
   watchdog_cycles = 64'd30_000_000;
   timing_defaults();
@@ -958,7 +1065,7 @@ task automatic test_loops_glitch_period();
   timing_reference(0, 2, 0, 192, 48, 250_000);
   port_mode[0] = PortUnchecked;
   for (int unsigned s = 1; s < NumStreams; s++) begin
-    stream_cfg[s] = stream_on(2, Rate48k, 512 * s, 128, 48, 1, 250_000);
+    stream_cfg[s] = stream_on(16, Rate48k, 2048 * s - 1536, 128, 48, 1, 250_000);
     talker_cfg[s] = talker_default(PayloadRandom, 1, 32'(rng.next()));
     talker_cfg[s].drift_ppm = -150.0 - 50.0 * real'(s);
     port_mode[s] = PortUnchecked;
@@ -987,15 +1094,16 @@ task automatic test_loops_glitch_period();
                    mean[s], loops_ratio_low[s], loops_ratio_high[s], loops_ratio_reads[s]));
   end
 
-  // glitches from 3 to 25 bit clocks after an edge, each followed by a quiet millisecond
+  // glitches from 3 to 26 bit clocks after an edge, each followed by a quiet half millisecond
+  glitches_from = $realtime;
   loops_ratio_clear();
   fork
     loops_ratio_watch(1, NumStreams - 1);
   join_none
   waiting = 0;
   for (int unsigned g = 0; g < LoopsGlitches; g++) begin
-    loops_wclk_glitch(3 + 2 * g, regular, glitch);
-    bits.push_back(3 + 2 * g);
+    loops_wclk_glitch(3 + g, regular, glitch);
+    note($sformatf("%s: glitch %0d bit clocks after the edge at %0t", What, 3 + g, regular));
 
     // glitches that found a measurement of their edge already at the estimator
     hit = 1'b0;
@@ -1004,7 +1112,7 @@ task automatic test_loops_glitch_period();
           bmcr_loops_mon_pkg::rate_records[i].at < glitch)
         hit = 1'b1;
     if (hit) waiting++;
-    wait_us(1_000.0);
+    wait_us(500.0);
   end
   wait_us(2_000.0);
   loops_ratio_run = 1'b0;
@@ -1013,7 +1121,16 @@ task automatic test_loops_glitch_period();
                  LoopsGlitches, waiting));
   check(waiting >= LoopsGlitches / 2, $sformatf(
         "%s: only %0d glitches came after a measurement of their edge", What, waiting));
+  unmatched = loops_unmatched_products(glitches_from, jobs);
+  note($sformatf("%s: %0d product jobs over the glitches, %0d without the period of their arrival",
+                 What, jobs, unmatched));
+  check(jobs >= 1000, $sformatf("%s: only %0d product jobs over the glitches", What, jobs));
+  check(unmatched == 0, $sformatf(
+        "%s: %0d product jobs without the frame period of their measurement's arrival", What,
+        unmatched));
   for (int unsigned s = 1; s < NumStreams; s++) begin
+    if (loops_offset_spread(s, glitches_from, What) > 100.0)
+      fail($sformatf("%s: stream %0d has a measurement whose U lies more than 100 ns off", What, s));
     moved = loops_ratio_high[s] - mean[s];
     if (mean[s] - loops_ratio_low[s] > moved) moved = mean[s] - loops_ratio_low[s];
     note($sformatf(
