@@ -294,7 +294,7 @@ Global registers
    * - 0x058
      - ``FREQ_LIMIT``
      - RW
-     - frequency word limit, 2^-32; above 16,777,216 (3,906 ppm) the word-clock period can leave the scheduler's 1/256 window and the measurements stop
+     - frequency word limit, 2^-32. A value above 0x00F0_0000 (15,728,640, about 3,662 ppm) acts and reads as 0x00F0_0000
    * - 0x05C
      - ``CODEC_LATENCY``
      - RW
