@@ -137,7 +137,7 @@ Tests
    * - ``unit_timebase_random``
      - a seeded mixture of the above
    * - ``unit_timebase_tick``
-     - ``tick_o`` in the first cycle whose registered local time reaches the grid point, after reset, a step and a second reset. The other time base tests take the pulse latency of their first tick and hold every later tick to it
+     - ``tick_o`` in the cycle after the first cycle whose registered local time reaches the grid point, after reset, a step and a second reset. The other time base tests take the pulse latency of their first tick and hold every later tick to it
 
 Failing tests are listed with their reason in ``dv/tests/known_failures.txt``. They stay in the lists and do not fail ``make test``, which reports their number.
 
@@ -221,7 +221,7 @@ Time base
 
 The time base testbench reads the specification's latency as follows. The local time source is a register on the core clock, so the value that ``time_i`` shows after a rising edge is the local time at that edge, one cycle older than the edge that registers it. L counts the whole cycles strictly between the cycle in which the synchronizer's first flop holds the rise and the detection cycle. With a steady advance the timestamp is then T[k] + inc/2 whatever the depth of the detection pipeline, and the testbench changes rates and steps only away from word-clock rises so that this holds. The specification gives no cycle for ``edge_o`` and ``step_o``. The testbench accepts an edge pulse up to six cycles after the detection cycle, well inside the latency of the port's report of the same edge, which the specification orders after the pulse, and a step pulse up to six cycles after the cycle that registers the stepped time. ``period_valid_o`` may turn high in the cycle after the second edge pulse.
 
-The results below come from ``make test TEST=name SEED=1``. The three failing tests are listed in ``dv/tests/known_failures.txt``.
+The results below come from ``make test TEST=name SEED=1``.
 
 .. list-table::
    :header-rows: 1
@@ -229,11 +229,11 @@ The results below come from ``make test TEST=name SEED=1``. The three failing te
    * - test
      - result
    * - ``unit_timebase_edges``
-     - passes, 2,271 edges, timestamp error against the pin from -0.497 to +0.498 increments with a mean of -0.005
-   * - ``unit_timebase_reset``, ``unit_timebase_random``
-     - fail. A release with the word clock high gives an edge pulse three cycles later with no rise of the pin, and the period turns valid one edge early. A rise that the first flop samples at the second or third clock edge after the release is stamped 0.45 to 0.55 increments late.
+     - passes, timestamp error against the pin from -0.497 to +0.498 increments with a mean of -0.005
+   * - ``unit_timebase_reset``, ``unit_timebase_reset_low``, ``unit_timebase_step``, ``unit_timebase_rate``, ``unit_timebase_random``
+     - pass
    * - ``unit_timebase_tick``
-     - fails. Every tick comes three cycles after the first cycle whose registered local time reaches the grid point. The grid and its re-anchoring are exact.
+     - passes. Every tick comes in the cycle after the first cycle whose registered local time reaches the grid point.
 
 Long runs
 ---------

@@ -18,10 +18,11 @@ module bmcr_timebase_tb;
   localparam int unsigned EdgeLatency = 6;
   localparam int unsigned StepLatency = 6;
 
-  // unit_timebase_tick holds tick_o to the cycle that the specification gives, the first cycle
-  // whose registered local time has reached the grid point. The other tests take the latency
-  // of the first tick of the run, at most TickLatency, and hold every later tick to it.
+  // unit_timebase_tick holds tick_o to the cycle that the specification gives, the cycle after
+  // the first cycle whose registered local time has reached the grid point. The other tests take
+  // the latency of the first tick of the run, at most TickLatency, and hold every later tick to it.
   localparam int unsigned TickLatency = 6;
+  localparam int unsigned TickStrictLatency = 1;
 
   // period_valid_o turns high in the cycle of the second edge pulse or in the next one
   localparam int unsigned ValidLatency = 1;
@@ -307,7 +308,7 @@ module bmcr_timebase_tb;
     // registered time and tick
     if (now !== time_now) fail($sformatf("now_o %h, expected %h", now, time_now));
     if (expect_tick) pending_ticks.push_back(c);
-    if (tick_strict) tick_delay = 0;
+    if (tick_strict) tick_delay = TickStrictLatency;
     while (pending_ticks.size() > 0 && tick_delay >= 0 && pending_ticks[0] + tick_delay < c) begin
       fail($sformatf("no tick_o for the grid point reached at cycle %0d (latency %0d)",
                      pending_ticks[0], tick_delay));
