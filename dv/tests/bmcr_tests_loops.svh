@@ -982,62 +982,61 @@ endtask
 
 // U of each measurement of stream s from a time on, departure minus the overshoot at the frame
 // period of its arrival, minus due and CODEC_LATENCY, in ns. Returns the largest distance from the
-// first one and reports where it lies.
+// first one, and lists the records around the largest step between two of them.
 function automatic real loops_offset_spread(int unsigned s, realtime from, string what);
-  longint units;
-  longint first;
+  longint units[$];
+  int index[$];
   longint overshoot_units;
   real worst;
   real distance;
-  bit seen;
-  int worst_at;
+  real step;
+  real worst_step;
+  int step_at;
   bmcr_loops_mon_pkg::product_t expected;
-  seen = 1'b0;
-  worst = 0.0;
-  worst_at = -1;
   foreach (bmcr_loops_mon_pkg::rate_records[i]) begin
     if (bmcr_loops_mon_pkg::rate_records[i].at < from ||
         bmcr_loops_mon_pkg::rate_records[i].meas.stream != StreamW'(s))
       continue;
     expected = bmcr_loops_mon_pkg::expected_products[i];
-    overshoot_units = (longint'(expected.request.a) & 64'hff_ffff) * longint'(expected.request.b) >>> 13;
-    units = longint'(bmcr_loops_mon_pkg::rate_records[i].meas.departure -
-                     bmcr_loops_mon_pkg::rate_records[i].meas.due) - overshoot_units -
-        (longint'($signed(global_cfg.codec_latency_ns)) <<< FracW);
-    if (!seen) first = units;
-    seen = 1'b1;
-    distance = real'(units - first) / 65536.0;
+    overshoot_units =
+        (longint'(expected.request.a) & 64'hff_ffff) * longint'(expected.request.b) >>> 13;
+    units.push_back(longint'(bmcr_loops_mon_pkg::rate_records[i].meas.departure -
+                             bmcr_loops_mon_pkg::rate_records[i].meas.due) - overshoot_units -
+                    (longint'($signed(global_cfg.codec_latency_ns)) <<< FracW));
+    index.push_back(i);
+  end
+  worst = 0.0;
+  worst_step = 0.0;
+  step_at = -1;
+  foreach (units[k]) begin
+    distance = real'(units[k] - units[0]) / 65536.0;
     if (distance < 0.0) distance = -distance;
-    if (distance > worst) begin
-      worst = distance;
-      worst_at = i;
+    if (distance > worst) worst = distance;
+    if (k == 0) continue;
+    step = real'(units[k] - units[k-1]) / 65536.0;
+    if (step < 0.0) step = -step;
+    if (step > worst_step) begin
+      worst_step = step;
+      step_at = k;
     end
   end
-  if (worst_at < 0) return worst;
   note($sformatf("%s: stream %0d U moves by up to %0.1f ns from its first value over the glitches",
                  what, s, worst));
+  if (worst <= 100.0) return worst;
 
-  // the records of the stream around the worst one
-  for (int i = worst_at - 40; i <= worst_at + 40; i++) begin
-    if (i < 0 || i >= bmcr_loops_mon_pkg::rate_records.size() ||
-        bmcr_loops_mon_pkg::rate_records[i].meas.stream != StreamW'(s))
-      continue;
-    expected = bmcr_loops_mon_pkg::expected_products[i];
-    overshoot_units = (longint'(expected.request.a) & 64'hff_ffff) * longint'(expected.request.b) >>> 13;
-    units = longint'(bmcr_loops_mon_pkg::rate_records[i].meas.departure -
-                     bmcr_loops_mon_pkg::rate_records[i].meas.due) - overshoot_units -
-        (longint'($signed(global_cfg.codec_latency_ns)) <<< FracW);
+  // the records of the stream around the largest step
+  for (int k = step_at - 4; k <= step_at + 3; k++) begin
+    if (k < 0 || k >= units.size()) continue;
     note($sformatf(
-         "%s: stream %0d measurement at %0t, due %0d ns, departure - due %0.1f ns, overshoot 0x%09h, frame operand %0d, U - first %0.1f ns",
+         "%s: stream %0d measurement at %0t, due %0d ns, departure - due %0.1f ns, overshoot 0x%09h, U - first %0.1f ns",
          what,
          s,
-         bmcr_loops_mon_pkg::rate_records[i].at,
-         bmcr_loops_mon_pkg::rate_records[i].meas.due[TimeW-1:FracW],
-         real'(longint'(bmcr_loops_mon_pkg::rate_records[i].meas.departure -
-                        bmcr_loops_mon_pkg::rate_records[i].meas.due)) / 65536.0,
-         bmcr_loops_mon_pkg::rate_records[i].meas.overshoot,
-         expected.request.b,
-         real'(units - first) / 65536.0
+         bmcr_loops_mon_pkg::rate_records[index[k]].at,
+         bmcr_loops_mon_pkg::rate_records[index[k]].meas.due[TimeW-1:FracW],
+         real'(longint'(bmcr_loops_mon_pkg::rate_records[index[k]].meas.departure -
+                        bmcr_loops_mon_pkg::rate_records[index[k]].meas.due)) / 65536.0,
+         bmcr_loops_mon_pkg::rate_records[index[k]].meas.overshoot,
+         real'(units[k] - units[0]) / 65536.0
          ));
   end
   return worst;
@@ -1156,6 +1155,114 @@ task automatic test_loops_glitch_period();
   stop_talkers();
 endtask
 
+// A record keeps the role that its stream had when it was made, and one made before a change of
+// REF_SELECT and finished after it is dropped (the Beatrice-MCR unit specification, section
+// Scheduler, Measurement records). With one-frame packets both streams hold a record at every
+// moment, so the write always finds one of each.
+task automatic test_loops_ref_switch_records();
+  localparam string What = "ref_switch_records";
+  localparam real WindowUs = 5_000.0;
+  real took_us;
+  realtime written;
+  int unsigned ref_before;
+  int unsigned rate_before;
+  int unsigned ref_old_after;
+  int unsigned rate_new_after;
+  int unsigned ref_new_after;
+  int unsigned rate_old_after;
+  int unsigned ref_overshoot;
+  realtime first_ref;
+  realtime first_rate;
+  bmcr_loops_mon_pkg::record_t record;
+  watchdog_cycles = 64'd20_000_000;
+  timing_defaults();
+  stream_cfg[0] = stream_on(2, Rate48k, 0, 192, 48, 1, 250_000);
+  talker_cfg[0] = talker_default(PayloadRandom, 1, 32'(rng.next()));
+  talker_cfg[0].drift_ppm = -30.0;
+  port_mode[0] = PortUnchecked;
+  stream_cfg[1] = stream_on(2, Rate48k, 1024, 192, 48, 1, 250_000);
+  talker_cfg[1] = talker_default(PayloadRandom, 1, 32'(rng.next()));
+  talker_cfg[1].drift_ppm = 30.0;
+  port_mode[1] = PortUnchecked;
+  timing_silent_rest();
+  bmcr_loops_mon_pkg::clear();
+  bringup(0);
+  timing_clear_irq_status();
+  start_talkers(1'b0);
+  timing_watch_start();
+  timing_wait_lock(timing_enable_at, TimingLockLimitUs, What, took_us);
+  wait_us(2_000.0 + rng.uniform() * 100.0);
+
+  // the write that commits REF_SELECT
+  apb_write(RegCtrl, {26'd0, 2'd1, 4'd1});
+  apb_write(RegCommit, 32'h10);
+  written = $realtime;
+  wait_us(WindowUs);
+
+  ref_before = 0;
+  rate_before = 0;
+  ref_old_after = 0;
+  rate_new_after = 0;
+  ref_new_after = 0;
+  rate_old_after = 0;
+  ref_overshoot = 0;
+  first_ref = 0;
+  first_rate = 0;
+  foreach (bmcr_loops_mon_pkg::ref_records[i]) begin
+    record = bmcr_loops_mon_pkg::ref_records[i];
+    if (record.at <= written) begin
+      if (record.at > written - 200.0 * 1000.0 * SimPerLocalNs && record.meas.stream == 2'd0)
+        ref_before++;
+    end else if (record.meas.stream == 2'd0) begin
+      ref_old_after++;
+    end else if (record.meas.stream == 2'd1) begin
+      ref_new_after++;
+      if (first_ref == 0) first_ref = record.at;
+      if (record.meas.overshoot != '0) ref_overshoot++;
+    end
+  end
+  foreach (bmcr_loops_mon_pkg::rate_records[i]) begin
+    record = bmcr_loops_mon_pkg::rate_records[i];
+    if (record.at <= written) begin
+      if (record.at > written - 200.0 * 1000.0 * SimPerLocalNs && record.meas.stream == 2'd1)
+        rate_before++;
+    end else if (record.meas.stream == 2'd1) begin
+      rate_new_after++;
+    end else if (record.meas.stream == 2'd0) begin
+      rate_old_after++;
+      if (first_rate == 0) first_rate = record.at;
+    end
+  end
+  note($sformatf(
+       "%s: in the 200 us before the write %0d reference measurements of stream 0 and %0d rate measurements of stream 1",
+       What, ref_before, rate_before));
+  note($sformatf(
+       "%s: after it %0d reference measurements of stream 0, %0d rate measurements of stream 1, %0d reference measurements of stream 1 from %0.1f us and %0d rate measurements of stream 0 from %0.1f us",
+       What,
+       ref_old_after,
+       rate_new_after,
+       ref_new_after,
+       first_ref > 0 ? timing_us_between(written, first_ref) : -1.0,
+       rate_old_after,
+       first_rate > 0 ? timing_us_between(written, first_rate) : -1.0
+       ));
+  check(ref_before >= 5 && rate_before >= 5, $sformatf(
+        "%s: measurements of both streams were not flowing before the write", What));
+  check(ref_old_after == 0, $sformatf(
+        "%s: %0d measurements of the old reference reached the servo after the write", What,
+        ref_old_after));
+  check(rate_new_after == 0, $sformatf(
+        "%s: %0d measurements of the new reference reached the rate estimator after the write",
+        What, rate_new_after));
+  check(ref_new_after >= 100 && rate_old_after >= 100, $sformatf(
+        "%s: the streams' measurements did not resume in their new roles", What));
+  check(ref_overshoot == 0, $sformatf(
+        "%s: %0d reference measurements of stream 1 carry an overshoot, so they were made while it was resampled",
+        What, ref_overshoot));
+  timing_watch_run = 1'b0;
+  stop_talkers();
+endtask
+
 task automatic tests_loops_run(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1167,6 +1274,7 @@ task automatic tests_loops_run(input string name, output bit found);
     "lock_time_1ms_minus": test_loops_lock_1ms(-100.0);
     "ref_switch_200ppm": test_loops_ref_switch_200ppm();
     "glitch_period": test_loops_glitch_period();
+    "ref_switch_records": test_loops_ref_switch_records();
     default: found = 1'b0;
   endcase
 endtask
