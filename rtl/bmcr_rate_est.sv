@@ -675,58 +675,158 @@ module bmcr_rate_est
     assign selected = current_q == StreamW'(s);
     assign outstanding[s] = pending[s] || (arrive && rate_meas_i.stream == StreamW'(s));
 
+    // loop state of the stream
+    logic [HalfW-1:0] stream_offset_low_q;
+    logic [HighW-1:0] stream_offset_high_q;
+    logic signed [HalfW-1:0] stream_trim_q;
+    logic signed [HalfW-1:0] stream_theta_q;
+    logic signed [AdjustW-1:0] stream_integral_q;
+    logic signed [AdjustW-1:0] stream_adjust_q;
+    logic stream_saturated_high_q;
+    logic stream_saturated_low_q;
+    logic [CountW-1:0] stream_count_q;
+    logic stream_count_bad_q;
+    logic stream_locked_q;
+    logic signed [ErrorW-1:0] stream_phase_error_q;
+
+    assign offset_low_q[s]     = stream_offset_low_q;
+    assign offset_high_q[s]    = stream_offset_high_q;
+    assign trim_q[s]           = stream_trim_q;
+    assign theta_q[s]          = stream_theta_q;
+    assign integral_q[s]       = stream_integral_q;
+    assign adjust_q[s]         = stream_adjust_q;
+    assign saturated_high_q[s] = stream_saturated_high_q;
+    assign saturated_low_q[s]  = stream_saturated_low_q;
+    assign count_q[s]          = stream_count_q;
+    assign count_bad_q[s]      = stream_count_bad_q;
+    assign locked_q[s]         = stream_locked_q;
+    assign phase_error_q[s]    = stream_phase_error_q;
+
+    // Each group of loop state is written through its own clock gate instead of
+    // a hold multiplexer per bit. The enables come from flops through a few
+    // gates and settle within half a cycle.
+    logic offset_low_clk;
+    logic offset_high_clk;
+    logic trim_clk;
+    logic theta_clk;
+    logic integral_clk;
+    logic commit_clk;
+    logic error_clk;
+
+    bmcr_clock_gate u_offset_low_gate (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .enable_i(write_offset_low && selected),
+        .clk_o   (offset_low_clk)
+    );
+
+    bmcr_clock_gate u_offset_high_gate (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .enable_i(write_offset_high && selected),
+        .clk_o   (offset_high_clk)
+    );
+
+    bmcr_clock_gate u_trim_gate (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .enable_i(write_trim && selected),
+        .clk_o   (trim_clk)
+    );
+
+    bmcr_clock_gate u_theta_gate (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .enable_i(write_theta && selected),
+        .clk_o   (theta_clk)
+    );
+
+    bmcr_clock_gate u_integral_gate (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .enable_i(!resampled[s] || (write_integral && selected)),
+        .clk_o   (integral_clk)
+    );
+
+    bmcr_clock_gate u_commit_gate (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .enable_i(!resampled[s] || (commit && selected)),
+        .clk_o   (commit_clk)
+    );
+
+    bmcr_clock_gate u_error_gate (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .enable_i(commit && selected),
+        .clk_o   (error_clk)
+    );
+
     // offset, trim and fill integrator are loaded by the first measurement
-    always_ff @(posedge clk_i) begin
-      if (write_offset_low && selected) begin
-        offset_low_q[s] <= sum[HalfW-1:0];
-      end
-      if (write_offset_high && selected) begin
-        offset_high_q[s] <= sum[HighW-1:0];
-      end
-      if (write_trim && selected) begin
-        trim_q[s] <= sum[HalfW-1:0];
-      end
-      if (write_theta && selected) begin
-        theta_q[s] <= sum[HalfW-1:0];
+    always_ff @(posedge offset_low_clk) begin
+      stream_offset_low_q <= sum[HalfW-1:0];
+    end
+
+    always_ff @(posedge offset_high_clk) begin
+      stream_offset_high_q <= sum[HighW-1:0];
+    end
+
+    always_ff @(posedge trim_clk) begin
+      stream_trim_q <= sum[HalfW-1:0];
+    end
+
+    always_ff @(posedge theta_clk) begin
+      stream_theta_q <= sum[HalfW-1:0];
+    end
+
+    // ratio state, cleared while the stream is not resampled
+    always_ff @(posedge integral_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stream_integral_q <= '0;
+      end else if (!resampled[s]) begin
+        stream_integral_q <= '0;
+      end else begin
+        stream_integral_q <= adjust_clamped;
       end
     end
 
+    always_ff @(posedge commit_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stream_adjust_q         <= '0;
+        stream_saturated_high_q <= 1'b0;
+        stream_saturated_low_q  <= 1'b0;
+        stream_count_q          <= '0;
+        stream_count_bad_q      <= 1'b0;
+        stream_locked_q         <= 1'b0;
+      end else if (!resampled[s]) begin
+        stream_adjust_q         <= '0;
+        stream_saturated_high_q <= 1'b0;
+        stream_saturated_low_q  <= 1'b0;
+        stream_count_q          <= '0;
+        stream_count_bad_q      <= 1'b0;
+        stream_locked_q         <= 1'b0;
+      end else begin
+        stream_adjust_q         <= adjust_clamped;
+        stream_saturated_high_q <= exceeds && !negative;
+        stream_saturated_low_q  <= exceeds && negative;
+        stream_count_q          <= count_next;
+        stream_count_bad_q      <= !good_q;
+        stream_locked_q         <= lock_next;
+      end
+    end
+
+    // first flag, deferred step and lock change
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        integral_q[s]       <= '0;
-        adjust_q[s]         <= '0;
-        saturated_high_q[s] <= 1'b0;
-        saturated_low_q[s]  <= 1'b0;
-        count_q[s]          <= '0;
-        count_bad_q[s]      <= 1'b0;
-        locked_q[s]         <= 1'b0;
-        first_q[s]          <= 1'b1;
-        step_deferred_q[s]  <= 1'b0;
-        lock_change_q[s]    <= 1'b0;
+        first_q[s]         <= 1'b1;
+        step_deferred_q[s] <= 1'b0;
+        lock_change_q[s]   <= 1'b0;
       end else if (!resampled[s]) begin
-        integral_q[s]       <= '0;
-        adjust_q[s]         <= '0;
-        saturated_high_q[s] <= 1'b0;
-        saturated_low_q[s]  <= 1'b0;
-        count_q[s]          <= '0;
-        count_bad_q[s]      <= 1'b0;
-        locked_q[s]         <= 1'b0;
-        first_q[s]          <= 1'b1;
-        step_deferred_q[s]  <= 1'b0;
-        lock_change_q[s]    <= locked_q[s];
+        first_q[s]         <= 1'b1;
+        step_deferred_q[s] <= 1'b0;
+        lock_change_q[s]   <= locked_q[s];
       end else begin
         lock_change_q[s] <= commit && selected && lock_next != locked_q[s];
-        if (write_integral && selected) begin
-          integral_q[s] <= adjust_clamped;
-        end
-        if (commit && selected) begin
-          adjust_q[s]         <= adjust_clamped;
-          saturated_high_q[s] <= exceeds && !negative;
-          saturated_low_q[s]  <= exceeds && negative;
-          count_q[s]          <= count_next;
-          count_bad_q[s]      <= !good_q;
-          locked_q[s]         <= lock_next;
-        end
         if (done && selected) begin
           first_q[s]         <= step_deferred_q[s] || step_i;
           step_deferred_q[s] <= 1'b0;
@@ -741,11 +841,11 @@ module bmcr_rate_est
     end
 
     // the last error stays when the stream stops
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge error_clk or negedge rst_ni) begin
       if (!rst_ni) begin
-        phase_error_q[s] <= '0;
-      end else if (commit && selected) begin
-        phase_error_q[s] <= keep_q;
+        stream_phase_error_q <= '0;
+      end else begin
+        stream_phase_error_q <= keep_q;
       end
     end
 

@@ -1,20 +1,22 @@
 [options]
 mode bmc
-depth 40
+depth 46
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS bmcr_pkg.sv bmcr_rate_est.sv bmcr_rate_est_props.sv bmcr_rate_est_bind.sv bmcr_rate_est_formal.sv --top bmcr_rate_est_formal
+read_slang -DSYNTHESIS bmcr_pkg.sv bmcr_clock_gate.sv bmcr_rate_est.sv bmcr_rate_est_props.sv bmcr_rate_est_bind.sv bmcr_rate_est_formal.sv --top bmcr_rate_est_formal
 prep -top bmcr_rate_est_formal
 flatten
+cutpoint w:*stream_*_q
 opt_clean -purge
 setundef -undriven -anyseq
 opt -fast -purge
 
 [files]
 ../../rtl/bmcr_pkg.sv
+../../rtl/bmcr_clock_gate.sv
 ../../rtl/bmcr_rate_est.sv
 bmcr_rate_est_props.sv
 bmcr_rate_est_bind.sv
