@@ -136,8 +136,8 @@ These faults were found in the block as built, by review of its behaviour and by
    * - F6
      - With 1 ms packets the lock count of 16 measurements alone took 16 ms.
      - major
-     - Lock is qualified over 125 us ticks. With the reset acquisition gains and one measurement per 1 ms the loop gain is too high to settle within 20 ms, so the target is still missed for 1 ms packets.
-     - ``unit_servo_lock_ticks``, ``lock_time_1ms``, ``lock_time_1ms_minus`` (both fail, listed as known issues)
+     - Lock is qualified over 125 us ticks. The servo scales its gains to the number of ticks between measurements, and the integrator also holds while ``I + P`` lies beyond the limit, so the reset gains lock within 20 ms at 125 us and 1 ms packets.
+     - ``unit_servo_lock_ticks``, ``unit_servo_lock_time_1ms``, ``lock_time_1ms``, ``lock_time_1ms_minus``
    * - F7
      - The jitter-buffer port's load at full load was only measured in a scratch bench.
      - minor
@@ -271,8 +271,8 @@ The period rule of the codec ports, the clock gates of the ports and the registe
    * - C8
      - The servo's lock runs survived a change of reference, a realignment and holdover, so a switch between talkers 200 ppm apart could lock on the first good error and then exceed 100 ns while locked.
      - major
-     - Not taken. The change to end the runs at those events was made, but the loop model and five servo unit tests were not brought to the new rule in time, so it is left out.
-     - none
+     - Holdover, a change of reference and a realignment end both lock runs, so a lock after any of them needs a full good run on the new timing.
+     - ``unit_servo_lock_ticks`` (holdover), ``unit_servo_realign``, ``unit_servo_enable`` and ``unit_servo_random`` (change of reference)
    * - C9
      - A measurement record made before a change of reference and reported after it has no defined output.
      - major

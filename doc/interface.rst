@@ -270,11 +270,11 @@ Global registers
    * - 0x040
      - ``SERVO_ACQ``
      - RW
-     - [4:0] ``KP_SHIFT``, [12:8] ``KI_SHIFT``, acquisition gains
+     - [4:0] ``KP_SHIFT``, [12:8] ``KI_SHIFT``, acquisition gains for one measurement per 125 us tick, which the servo scales to longer packet intervals
    * - 0x044
      - ``SERVO_TRK``
      - RW
-     - [4:0] ``KP_SHIFT``, [12:8] ``KI_SHIFT``, tracking gains
+     - [4:0] ``KP_SHIFT``, [12:8] ``KI_SHIFT``, tracking gains, scaled in the same way
    * - 0x048
      - ``LOCK_THRESHOLD``
      - RW
@@ -294,7 +294,7 @@ Global registers
    * - 0x058
      - ``FREQ_LIMIT``
      - RW
-     - frequency word limit, 2^-32
+     - frequency word limit, 2^-32; above 16,777,216 (3,906 ppm) the word-clock period can leave the scheduler's 1/256 window and the measurements stop
    * - 0x05C
      - ``CODEC_LATENCY``
      - RW
