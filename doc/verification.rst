@@ -293,17 +293,17 @@ Formal proofs
      - the limit does not change while the servo runs
      - bounded, 40 cycles
    * - ``rate_est``
-     - rate estimator, four streams
-     - ratio integrator inside 1,000 ppm, trim and theta inside the fill limit once a stream has taken its first measurement, ratio inside 1 +/- 1,000 ppm
+     - rate estimator, four streams, with the loop state of every stream cut (free at every step)
+     - every write of the ratio integrator and of the ratio offset inside 1,000 ppm, and every write of T and theta inside the fill limit, whatever the loop state before it
      - the fill limit does not change while streams run
-     - bounded, 40 cycles
+     - bounded, 46 cycles
    * - ``ingress``
      - ingress with its beat FIFO and timestamp store (store contents free)
      - every data and zero-fill write lies inside the ring of its packet, copied from the stream's active configuration
      - accepted partitions only, a configuration changes only with its restart pulse, beats hold until taken
      - bounded, 26 steps of half a cycle (13 core cycles), because the beat FIFO's clock gates sample their enables on the falling edge
 
-The bounds are short because the tools slow down sharply with depth on these units. Within 40 cycles the rate estimator takes a stream's first measurement and reaches its trim and theta clamps (a cover run reaches theta at its limit in cycle 38), but the ratio integrator is first written by the second measurement, beyond the bound, so its clamp is checked only by the simulation assertions. The ingress bound covers the first packet's first writes (a cover run reaches the first data write at step 21). The address of each resampler tap (ring base plus the slot, wrapping at the depth) is checked in the simulator only, because the proof of it did not finish. Each proof was seen to fail on a fault planted in a copy of its unit (a FIFO that claims one more free entry, a read from the wrong entry, a synchronizer latency bound of one edge, a job that ends one tap early, a servo without its clamp, a rate estimator whose trim clamp never acts, ring slots that do not wrap). A rate estimator without its integrator clamp passes the bounded proof, because the bound does not reach that clamp.
+The bounds are short because the tools slow down sharply with depth on these units. The rate estimator writes the loop state of each stream through clock gates, which a proof on one clock cannot follow, so its harness cuts that state and checks every write instead of the stored values. The stored values, which follow the writes through the gates, are checked in the simulator by the estimator's own assertions. Within 46 cycles a stream takes its first measurement and a second one runs to the write of its ratio offset, so every clamp is reached. The ingress bound covers the first packet's first writes (a cover run reaches the first data write at step 21). The address of each resampler tap (ring base plus the slot, wrapping at the depth) is checked in the simulator only, because the proof of it did not finish. Each proof was seen to fail on a fault planted in a copy of its unit (a FIFO that claims one more free entry, a read from the wrong entry, a synchronizer latency bound of one edge, a job that ends one tap early, a servo without its clamp, a rate estimator whose trim clamp never acts and one without its integrator clamp, which fail at steps 31 and 43, ring slots that do not wrap).
 
 Mutation testing
 ----------------
