@@ -116,7 +116,7 @@ Per-stream state that moves into a register array is read at the start of a visi
      - 3,906
    * - rate estimator
      - 6,218
-     - Three measurement slots instead of four, U and O kept modulo 2^48, the frame period taken when a measurement starts, and every width cut to what the loop arithmetic needs. The loop state of the four streams (828 flops) is not behind clock gates.
+     - Three measurement slots instead of four, U and O kept modulo 2^48, the frame period kept with each measurement, and every width cut to what the loop arithmetic needs. The loop state of each stream is written through seven clock gates.
      - 4,400
      - 5,364
    * - resampler
@@ -655,13 +655,15 @@ A measurement of stream s is handled as follows:
 #. The overshoot is turned into time with both of its integer bits, so any overshoot below four samples is converted, although the scheduler sends none of two samples or more. It takes one product job and, for two samples or more, one addition: ``a = overshoot[33:10]`` and ``b = frame_period >> 9``, where the frame period is ``period_i`` shifted right by log2 of the stream's frames per group, and ``ov = (A * b) >> 13`` in 2^-16 ns, with A the 24 bits of a read as unsigned. The multiplier reads a as signed, so when ``overshoot[33]`` is set the estimator adds ``b << 11`` to ``(a * b) >>> 13``, which gives the same ov. ``period_i`` and the stream's rate are taken in the cycle in which the measurement arrives and are kept with it, so the product uses the period of the edge that the report belongs to, even when another edge is timestamped before the estimator starts the measurement. For a frame period below 2^31 (a word clock above 30.5 kHz) ov lies below the exact product of overshoot and frame period by less than 1,537 units (24 ps) for overshoots below two samples and by less than 2,561 units (40 ps) below four.
 #. ``U = departure - ov - due - (CODEC_LATENCY << 16)`` modulo 2^48, read as signed. Due times are extended against local time within 2^31 ns, late packets are dropped and a ring holds far less than a second of audio, so U keeps its true value for any codec latency below one second.
 #. If the first flag is set, ``O = U``, theta and T are zero, R stays zero and the flag is cleared. The stream starts at equilibrium and its ratio stays one. O holds the difference between the natural fill and the fill target, which can be far larger than the trim range.
-#. Otherwise ``E = sat32(U - O - (theta << 8))``, the difference taken modulo 2^48 and read as signed. ``P = E >>> RATE_KP_SHIFT`` and ``D = E >>> RATE_KI_SHIFT`` update R and the ratio offset exactly as the servo updates I and Y, with the fixed limit of 4,294,967 (1,000 ppm), and ``ratio = 2^32 + offset``. The fill error is ``F = fill - (FILL_TARGET << 16)`` in samples with 16 fraction bits, where fill is exactly the measurement's own ``fill`` field, never ``status_i``. With ``sh(v, k)`` an arithmetic right shift by k for k of zero or more, and a left shift by -k saturated to 32 bits otherwise, ``W = sh(F, FILL_KI_SHIFT + 8)``, ``T = clamp(T + W, -M, M)`` and ``theta = clamp(-(T + sh(F, FILL_KP_SHIFT + 8)), -M, M)`` with M = ``FILL_LIMIT``. W is taken as zero when it is positive and the stream's saturation flag of the upper ratio limit is set, or negative and the flag of the lower limit is set, with the flags as the stream's previous update left them (the flags of the anti-windup of R). Lock follows the servo with the same thresholds and ``LOCK_COUNT``, but the runs are counted in measurements of the stream, since the estimator has no tick. Its timestamp loop settles over tens of milliseconds at any packet interval, so a count of measurements never sets its lock time.
+#. Otherwise ``E = sat32(U - O - (theta << 8))``, the difference taken modulo 2^48 and read as signed. ``P = E >>> RATE_KP_SHIFT`` and ``D = E >>> RATE_KI_SHIFT``, with the shifts of the register whatever the packet interval. D is set to zero when it would push further in the direction in which the stream's last ratio offset saturated. ``R = clamp(R + D, -L, L)`` and the ratio offset is ``clamp(R + P, -L, L)``, with the fixed limit L of 4,294,967 (1,000 ppm) and the saturation flags set when the clamp acts, and ``ratio = 2^32 + offset``. The servo's scaling of its shifts to the measurement interval and its hold of D while ``I + P`` lies beyond the limit do not apply here. The fill error is ``F = fill - (FILL_TARGET << 16)`` in samples with 16 fraction bits, where fill is exactly the measurement's own ``fill`` field, never ``status_i``. With ``sh(v, k)`` an arithmetic right shift by k for k of zero or more, and a left shift by -k saturated to 32 bits otherwise, ``W = sh(F, FILL_KI_SHIFT + 8)``, ``T = clamp(T + W, -M, M)`` and ``theta = clamp(-(T + sh(F, FILL_KP_SHIFT + 8)), -M, M)`` with M = ``FILL_LIMIT``. W is taken as zero when it is positive and the stream's saturation flag of the upper ratio limit is set, or negative and the flag of the lower limit is set, with the flags as the stream's previous update left them (the flags of the anti-windup of R). Lock follows the servo with the same thresholds and ``LOCK_COUNT``, but the runs are counted in measurements of the stream, since the estimator has no tick. Its timestamp loop settles over tens of milliseconds at any packet interval, so a count of measurements never sets its lock time.
 
 So a sample that leaves late raises the ratio and the stream reads faster, and a ring that holds more than its target lowers theta, which does the same.
 
 The fill loop holds the ring at its target by giving up the presentation-time alignment of the stream. Its trim moves the time at which each index leaves by up to ``FILL_LIMIT``, at most 8.39 ms and 2.56 ms at reset (123 samples at 48 kHz). A change of the network delay within that range is taken out of the fill, and the stream's samples then leave early or late against their presentation times by the change. Beyond it, theta stays at the limit and the fill keeps the rest. The trim acts through the timestamp loop, so the ratio clamp bounds the speed of the correction. A fill error of N samples needs at least ``N / (1,000 ppm - d)`` frames, where d is the talker's offset against the word clock in the direction of the correction. Ten samples at 48 kHz with a talker 40 ppm fast take at least 217 ms, whatever the fill gains. W is held while the ratio is clamped in its direction, because T would otherwise wind up over the slew and overshoot the target by as much again.
 
 The fill loop therefore sees one definition of fill, the one of section Scheduler, Fill: the commit index minus the read position in samples with 16 fraction bits, signed 32 bits, sampled in the frame that records the measurement and carried in the record as ``bmcr_meas_t.fill``. The stream's ``FILL`` register shows the same sample.
+
+The loop state of each stream is written through clock gates (``bmcr_clock_gate``, section Wrappers) instead of a hold multiplexer per bit, one gate for each group that is written in the same cycle: the low and the high part of O, T, theta, R, the commit group (ratio offset, saturation flags, counts and lock) and ``phase_error_o``. The gates of R and of the commit group are also open while the stream is not resampled, which clears them. The enables are formed from flops and settle within half a cycle. The first flag, the deferred step and ``lock_change_o`` keep their multiplexers.
 
 The estimator holds three measurements, one per resampled stream, and finishes each within 300 cycles, waits for the product job and the other streams included. It therefore takes every measurement as long as no stream sends its next one within 300 cycles of the last. The scheduler holds one record per stream and group and sends it on the group's report, so a stream sends at most one measurement per word-clock period (8,000 cycles). With 1-frame packets at 192 kHz a stream has four timestamps per word-clock period, and the scheduler records them one per group, so the rate loop sees at most one measurement per stream and word-clock period (48 kHz) whatever the packet size, and none is dropped as long as the timestamps do not come faster than that on average. The servo takes a measurement within 8 cycles, and ticks are at least 16 cycles apart.
 
