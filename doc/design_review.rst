@@ -247,7 +247,7 @@ The period rule of the codec ports, the clock gates of the ports and the registe
      - The rate estimator takes the frame period when a measurement starts, up to 300 cycles after the report, so a glitch edge in between gives a wrong frame period for the overshoot.
      - minor
      - The estimator takes the frame period and the stream's rate in the cycle in which the measurement arrives and keeps them in the measurement's slot.
-     - ``unit_rate_period_held``, ``glitch_period``
+     - ``unit_rate_period_held``, ``glitch_period`` (fails: a glitch edge between the report and the measurement's arrival still reaches the product, listed as a known issue)
    * - C4
      - A ``FREQ_LIMIT`` above about 3,906 ppm lets the servo drive the word clock so far that no period passes the scheduler's check, and no measurement returns.
      - minor
@@ -272,12 +272,12 @@ The period rule of the codec ports, the clock gates of the ports and the registe
      - The servo's lock runs survived a change of reference, a realignment and holdover, so a switch between talkers 200 ppm apart could lock on the first good error and then exceed 100 ns while locked.
      - major
      - Holdover, a change of reference and a realignment end both lock runs, so a lock after any of them needs a full good run on the new timing.
-     - ``unit_servo_lock_ticks`` (holdover), ``unit_servo_realign``, ``unit_servo_enable`` and ``unit_servo_random`` (change of reference)
+     - ``unit_servo_lock_ticks`` (holdover), ``unit_servo_realign``, ``unit_servo_enable`` and ``unit_servo_random`` (change of reference), ``ref_switch_200ppm``
    * - C9
      - A measurement record made before a change of reference and reported after it has no defined output.
      - major
      - A record keeps the role its stream had when it was made, and its measurement is sent only if the stream still has that role when the measurement is finished. Otherwise it is dropped and counted nowhere (the unit specification, Measurement records).
-     - ``unit_sched_meas_role``
+     - ``unit_sched_meas_role``, ``ref_switch_records``
    * - C10
      - ``FILL`` takes its sample when the record is made, so it runs one period ahead of the fill loop and shows a sample the loop never uses when the group is then missed.
      - minor

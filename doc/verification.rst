@@ -95,7 +95,9 @@ Tests
    * - ``ref_switch_200ppm``
      - change of reference from a talker at -100 ppm to a resampled stream whose talker runs at +100 ppm, committed at the moment that puts the first measurement of the new reference within ``LOCK_THRESHOLD``. The servo's runs are replayed from the ticks and measurements at its ports with both runs ended at ``ref_change_i``, and ``locked_o`` must rise within 20 cycles after the tick at which that good run reaches ``LOCK_COUNT``, never before. After lock every sample of the new reference leaves within +/-100 ns of its due time plus ``CODEC_LATENCY`` for 10 ms, and none is skipped or repeated
    * - ``glitch_period``
-     - three resampled streams with one-frame packets, so that every word-clock edge reports three measurements, and twelve glitches of the word clock 3 to 25 bit clocks after an edge, each while measurements of that edge wait in the rate estimator. ``RATIO`` of every stream, read every few microseconds, must stay within its spread over 3 ms before the glitches plus 5 ppm, where a product job that took the glitch's period would move it by hundreds of ppm. The fill loop is shifted out so that the ratio shows the timestamp loop alone
+     - three resampled 16-channel streams with one-frame packets, so that every word-clock edge reports three measurements while the resampler keeps the multiplier busy, and 24 glitches of the word clock 3 to 26 bit clocks after an edge. Every product job must carry the frame period of its measurement's arrival, the U of every measurement (departure minus the overshoot time, due and ``CODEC_LATENCY``) must stay within 100 ns of the first, and ``RATIO`` of every stream, read every few microseconds, must stay within its spread over 3 ms before the glitches plus 5 ppm, where a product job that took the glitch's period moves it by hundreds of ppm. The fill loop is shifted out so that the ratio shows the timestamp loop alone
+   * - ``ref_switch_records``
+     - a change of reference while both streams hold a record, with one-frame packets so that they always do. After the write of ``REF_SELECT`` neither the servo nor the rate estimator receives a measurement of either stream in its old role, both resume in their new roles within 5 ms, and every reference measurement of the new reference carries a zero overshoot
    * - ``stale_at_ring_depth``, ``gap_at_ring_depth``, ``overrun_first_frame``, ``fill_register``, ``runtime_commit``, ``lost_group_skip``, ``reset_edges``
      - directed cases found by mutation testing: packet outcome at exactly one ring, no timestamp from a packet without a committed first frame, the ``FILL`` register, a run-time commit of a playing stream, a group restarted by an edge three bit clocks after another at 192 kHz, and the first word-clock edges after a core reset
    * - ``commit_overlap``
