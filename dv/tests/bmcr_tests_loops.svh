@@ -12,6 +12,7 @@ function automatic real loops_fill_of(logic [31:0] data);
 endfunction
 
 realtime loops_fill_read_at[NumStreams][$];
+real loops_ratio_peak;
 logic [31:0] loops_fill_read_value[NumStreams][$];
 
 task automatic loops_read_fill(int unsigned s, output real fill);
@@ -81,6 +82,7 @@ task automatic loops_fill_window(int unsigned s, real duration_us, real every_us
   sum = 0.0;
   ratio_sum = 0.0;
   reads = 0;
+  loops_ratio_peak = 0.0;
   low = 1.0e9;
   high = -1.0e9;
   while (timing_us_since(start) < duration_us) begin
@@ -89,6 +91,7 @@ task automatic loops_fill_window(int unsigned s, real duration_us, real every_us
     sum += fill;
     ratio_sum += ppm;
     reads++;
+    if (timing_abs(ppm) > loops_ratio_peak) loops_ratio_peak = timing_abs(ppm);
     if (fill < low) low = fill;
     if (fill > high) high = fill;
     wait_us(every_us);
@@ -208,6 +211,11 @@ task automatic loops_fill_end(string what, output real low, output real high,
         drift,
         LoopsRatioTolerancePpm + slope_ppm
         ));
+  // A ratio at its clamp means that the correction is still under way, since the clamp bounds its
+  // speed (the unit specification, Rate estimator), whatever the sampled FILL shows.
+  check(loops_ratio_peak < 999.0, $sformatf(
+        "%s: RATIO reaches %0.3f ppm in the last 10 ms, so the fill is still being corrected at the ratio clamp",
+        what, loops_ratio_peak));
   loops_check_fill_reads(LoopsFillStream, what);
   check(model_aligned[LoopsFillStream] && model_failures[LoopsFillStream] == 0, $sformatf(
         "%s: port %0d slipped or repeated a sample (%0d mismatches)",

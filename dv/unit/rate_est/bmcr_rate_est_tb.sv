@@ -21,6 +21,9 @@ module bmcr_rate_est_tb;
   localparam logic [31:0] ShortTrimLimit = 32'd2_560_000;
   localparam int unsigned SlopeRounds = 2;
 
+  // theta and FILL_LIMIT count 2^-8 ns, the loop's time 2^-16 ns
+  localparam longint TrimFactor = 256;
+
   // clock, reset and dut ports
   logic clk;
   logic rst_n;
@@ -358,13 +361,13 @@ module bmcr_rate_est_tb;
 
   // theta in 2^-16 ns
   function automatic real trim_units(int s);
-    return real'(model.theta[s] <<< TrimShift);
+    return $itor(model.theta[s] * TrimFactor);
   endfunction
 
   // The timestamp loop follows a moving trim with a ratio offset of its slope, so while the fill
   // loop still settles the ratio lies off the talker by that much.
   function automatic real trim_slope_ppm(int s, longint theta_before, int unsigned rounds);
-    return -$itor((model.theta[s] - theta_before) <<< TrimShift) /
+    return -$itor((model.theta[s] - theta_before) * TrimFactor) /
         ($itor(rounds * frames_per_meas) * frame_units(s)) * 1.0e6;
   endfunction
 
@@ -620,6 +623,7 @@ module bmcr_rate_est_tb;
     real limit;
     real leftover;
     real slope_ppm;
+    real time_constant;
     longint theta_before;
     int half_seen;
     int half_theory;
@@ -639,16 +643,18 @@ module bmcr_rate_est_tb;
     drain();
     slope_ppm = trim_slope_ppm(1, theta_before, SlopeRounds);
 
-    limit = $itor(limit_of(loop_ctl.fill_limit) <<< TrimShift);
+    limit = $itor(limit_of(loop_ctl.fill_limit) * TrimFactor);
     fill_response(frame_units(1), $itor(frames_per_meas), talker, fill0, loop_ctl.rate_kp_shift,
                   loop_ctl.rate_ki_shift, int'(loop_ctl.fill_kp_shift), int'(
                   loop_ctl.fill_ki_shift), limit, measurements, theory);
     leftover = fill0 - ((fill0 > 0.0) ? 1.0 : -1.0) * limit / frame_units(1);
     if (leftover * fill0 < 0.0) leftover = 0.0;
+    time_constant = frame_units(1) / 65536.0;
+    for (int k = 0; k < int'(loop_ctl.fill_ki_shift); k++) time_constant *= 2.0;
+    for (int k = 0; k > int'(loop_ctl.fill_ki_shift); k--) time_constant /= 2.0;
     $display(
         "%s: %s, fill time constant %.0f measurements, trim limit %.3f samples, %.3f samples left over",
-        test_name, kind, 2.0 ** $itor(int'(loop_ctl.fill_ki_shift)) * frame_units(1) / 65536.0,
-        limit / frame_units(1), leftover);
+        test_name, kind, time_constant, limit / frame_units(1), leftover);
 
     move = theory[$] - theory[0];
     deviation = 0.0;
@@ -736,7 +742,7 @@ module bmcr_rate_est_tb;
     loop_ctl.fill_ki_shift = -6'sd4;
     loop_ctl.fill_limit = ShortTrimLimit;
     apply_inputs();
-    limit_samples = $itor(longint'(loop_ctl.fill_limit) <<< TrimShift) / frame_units(1);
+    limit_samples = $itor(limit_of(loop_ctl.fill_limit) * TrimFactor) / frame_units(1);
     reset_plant(1, 50.0 * PpmUnits, 0.0, 0.3);
     reset_plant(2, -80.0 * PpmUnits, 0.0, -0.25);
     reset_plant(3, 10.0 * PpmUnits, 0.0, 1.5);
