@@ -1,7 +1,7 @@
 Beatrice-MCR synthesis
 ======================
 
-The block is synthesized for the ASAP7 platform at its slow corner, from the RVT cells of the SS libraries. The RAM wrapper maps every array over 4,096 bits to the platform's fakeram macros: the jitter buffer to six ``fakeram7_2048x39``, the coefficient table to two by two ``fakeram7_2048x39`` and the timestamp store to one ``fakeram7_128x64``. The port FIFOs stay in flops. Every ``bmcr_clock_gate`` becomes the platform's integrated clock gate ``ICGx1_ASAP7_75t_R``, which replaces the hold multiplexers of the register unit's words and counters and of the FIFO entries.
+The block is synthesized for the ASAP7 platform at its slow corner, from the RVT cells of the SS libraries. The RAM wrapper maps every array over 4,096 bits to the platform's fakeram macros: the jitter buffer to six ``fakeram7_2048x39``, the coefficient table to two by two ``fakeram7_2048x39`` and the timestamp store to one ``fakeram7_128x64``. The port FIFOs stay in flops. Every ``bmcr_clock_gate`` becomes the platform's integrated clock gate ``ICGx1_ASAP7_75t_R``, which replaces the hold multiplexers of the register unit's words and counters, of the FIFO entries and of the rate estimator's loop state.
 
 The constraints in ``syn/bmcr.sdc`` define the core clock at 2,604 ps and the bit clock at 40,690 ps as asynchronous groups, and give every data port a minimum and a maximum delay. Resets are not timed before placement, because they are unbuffered until then. The word clock is timed into the bit-clock capture flop from its input delay after the falling edge of ``bclk_i``, and it is cut into the core clock, which samples it through a synchronizer.
 
@@ -15,16 +15,16 @@ The constraints in ``syn/bmcr.sdc`` define the core clock at 2,604 ps and the bi
      - result
    * - standard cells outside the macros
      - fewer than 40,000
-     - 39,247, of them 184 clock gates
+     - 38,274, of them 212 clock gates
    * - multipliers
      - exactly 2
      - 2, both in the resampler
    * - worst setup slack, core clock
      - 0 ps or more
-     - 79 ps
+     - 48 ps
    * - worst setup slack, core clock, synthesis estimate of the layout
      - 0 ps or more
-     - 12 ps
+     - 6 ps
    * - worst setup slack, bit clock
      - 0 ps or more
      - 10,247 ps
@@ -32,7 +32,7 @@ The constraints in ``syn/bmcr.sdc`` define the core clock at 2,604 ps and the bi
      - 0 ps or more
      - 12,315 ps
 
-By unit the largest parts are the scheduler (10,130 cells), the ingress (5,743), the rate estimator (5,364), the resampler (3,330), the registers (3,182) and the four codec ports (3,906 together). The unit specification's area plan gives every unit's figure before and after the area work. The synthesis optimizes across units, so the worst path and its slack move from build to build by some tens of picoseconds when unrelated logic changes.
+By unit the largest parts are the scheduler (10,281 cells), the ingress (5,695), the rate estimator (4,096), the resampler (3,325), the registers (3,199) and the four codec ports (3,903 together). The unit specification's area plan gives every unit's figure before and after the area work. The synthesis optimizes across units, so the worst path and its slack move from build to build by some tens of picoseconds when unrelated logic changes.
 
 Layout
 ------
@@ -44,7 +44,7 @@ The target reads the routed database with extracted parasitics and writes ``$(BU
 Whole-block layout
 ~~~~~~~~~~~~~~~~~~
 
-The block at 39,247 cells in synthesis is under the whole-block limit and is laid out whole. The macro placer puts the ten tall macros side by side along the lower and right edges and the timestamp store near the upper right corner, and the run takes a few minutes on four cores, synthesis included. The figures below come from one run of ``make pnr`` on this RTL.
+The block is under the whole-block limit in synthesis and is laid out whole. The macro placer puts the ten tall macros side by side along the lower and right edges and the timestamp store near the upper right corner, and the run takes a few minutes on four cores, synthesis included. The figures below come from one run of ``make pnr`` on the RTL before the rate estimator's loop state went behind clock gates, when synthesis gave 39,247 cells, and have not been measured again since.
 
 .. list-table::
    :header-rows: 1
@@ -91,7 +91,7 @@ The block at 39,247 cells in synthesis is under the whole-block limit and is lai
 
 Before the area work the block, then 50,583 cells in synthesis and past the limit, was laid out whole once as a trial with the same settings. It also routed with no DRC violation and met setup and hold at both corners (321 ps and 689 ps of setup slack on the core clock), with 56,660 logic cells after layout.
 
-In the layout of this RTL the worst setup path of the core clock at WC runs between two bits of the ingress's header register, and at BC from ``apb_req_i`` to ``apb_rsp_o`` within the 30% of the period that each port's delay leaves. The worst hold paths are flop-to-flop stages with little logic between them in the resampler, the scheduler and the port synchronizers. The flow's own final report gives the same worst setup slack and no slew, capacitance or fanout violation.
+In that layout the worst setup path of the core clock at WC runs between two bits of the ingress's header register, and at BC from ``apb_req_i`` to ``apb_rsp_o`` within the 30% of the period that each port's delay leaves. The worst hold paths are flop-to-flop stages with little logic between them in the resampler, the scheduler and the port synchronizers. The flow's own final report gives the same worst setup slack and no slew, capacitance or fanout violation.
 
 Layout adds cells to the netlist: the 39,247 cells of synthesis became 45,399 logic cells, mostly buffers for hold, the clock tree and the ports. In the trial before the area work, 4,219 buffers were added (1,883 of them for hold, 351 in the clock tree and 303 at the ports). Note also that ASAP7's only flop with an asynchronous reset has a set pin as well, which the netlist ties high on every such flop. The flow gives each tied pin its own tie cell at floorplan and merges them during placement, so 1,152 remain.
 

@@ -236,7 +236,7 @@ The results below come from ``make test TEST=name SEED=1``. The three failing te
 Long runs
 ---------
 
-``dv/tests/long.tests`` holds runs that take too long for CI, and ``make test TEST_LISTS=dv/tests/long.tests TEST=name`` runs one of them. ``fill_offset_reset`` is ``fill_offset`` at the reset gains, run until the 10 ms means of ``FILL`` have moved by less than 0.05 samples over 40 ms, or for at most 1.5 s after the disturbance. A fill loop that could take out the whole error would need several of its 0.65 s time constants, hence the list outside CI.
+``dv/tests/long.tests`` holds runs that take too long for CI, and ``make test TEST_LISTS=dv/tests/long.tests TEST=name`` runs one of them. ``fill_offset_reset`` is ``fill_offset`` at the reset gains, run until the 10 ms means of ``FILL`` have moved by less than 0.05 samples over 40 ms, or for at most 1.5 s after the disturbance. The fill loop takes out the whole error over several of its 0.65 s time constants, hence the list outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -252,7 +252,7 @@ Long runs
      - 62 ms after the change
      - 71.30 to 71.32, 7.3 samples above the target
 
-The fill loop takes out its 0.48 samples of trim and stops, so the run fails the requirement's +/-2 samples. Note also that ``FILL`` sat 5 samples under the target before the disturbance, because the stream starts at its target at the top of the packet sawtooth while ``FILL`` is sampled in the measurement frame, some frames after a packet has arrived.
+The figures come from the RTL before the trim counted 2^-8 ns, when the fill loop took out its 0.48 samples of trim and stopped, so the run failed the requirement's +/-2 samples. The run has not been repeated since. Note also that ``FILL`` sat 5 samples under the target before the disturbance, because the stream starts at its target at the top of the packet sawtooth while ``FILL`` is sampled in the measurement frame, some frames after a packet has arrived.
 
 Formal proofs
 -------------

@@ -81,14 +81,14 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | worst image, tones 1 to 20 kHz, ratio 1 +/- 200 ppm | -75 dB or below | -99.4 dB (20 kHz tone) | `make test TEST=unit_resampler_images_minus200`, `TEST=unit_resampler_images_plus200` |
 | jitter-buffer port, busy cycles a word-clock period at full load | mean at most 4,224 | mean 3,152, worst period 3,664 | `make test TEST=full_load` |
 | resampler issue cycles a period at full load | at most 6,144, at most 128 a job | mean 3,107, worst 3,454, worst job 128 | `make test TEST=full_load` |
-| standard cells outside the SRAM macros | fewer than 40,000 | 39,247 | `make synth` |
+| standard cells outside the SRAM macros | fewer than 40,000 | 38,274 | `make synth` |
 | multipliers in the Yosys statistics | exactly 2 | 2 | `make synth` |
-| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | 79 ps, and 12 ps in the synthesis estimate of the layout | `make synth` |
+| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | 48 ps, and 6 ps in the synthesis estimate of the layout | `make synth` |
 | worst setup slack, bit clock at 40,690 ps | 0 ps or more | 10,247 ps | `make synth` |
-| layout: unrouted nets, router DRC violations | none | 0 and 0 | `make pnr` |
-| layout: worst setup slack, core clock, WC and BC | 0 ps or more | 288 ps and 933 ps | `make pnr` |
-| layout: worst hold slack, core clock and bit clock, WC | 0 ps or more | 34 ps and 70 ps | `make pnr` |
-| layout: worst hold slack, core clock and bit clock, BC | 0 ps or more | 16 ps and 32 ps | `make pnr` |
+| layout: unrouted nets, router DRC violations | none | 0 and 0, on the RTL before the rate estimator's clock gates | `make pnr` |
+| layout: worst setup slack, core clock, WC and BC | 0 ps or more | 288 ps and 933 ps, on the RTL before the rate estimator's clock gates | `make pnr` |
+| layout: worst hold slack, core clock and bit clock, WC | 0 ps or more | 34 ps and 70 ps, on the RTL before the rate estimator's clock gates | `make pnr` |
+| layout: worst hold slack, core clock and bit clock, BC | 0 ps or more | 16 ps and 32 ps, on the RTL before the rate estimator's clock gates | `make pnr` |
 | formal proofs | every proof passes | 7 of 7 (3 unbounded, 4 bounded, depths in the verification document) | `make formal` |
 | line and branch coverage of the RTL | 90 % each | 98.3 % and 97.4 %, all 43 cover points hit, measured in batches on the RTL before the area work and the fault fixes, not on this release | `make coverage` in batches |
 | mutants | every row killed, proved equivalent or waived (at most two) | 22 killed, 2 proved equivalent, 1 waived, 5 surviving of 30 | `make mutants MUTANTS=all` |
@@ -97,15 +97,14 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
-- Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 3,147 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,130 against 6,000), and in the rate estimator (5,364 against 4,400). This leaves little margin for layout buffering.
+- Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 2,174 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,281 against 6,000).
 - `lock_time_1ms`, `lock_time_1ms_minus`, `unit_servo_lock_time_1ms`: with 1 ms packets and the reset acquisition gains the loop gain is too high (one measurement per eight ticks), the phase error swings by about +/-500 ns and no lock comes within 20 ms. Lock is now qualified over elapsed ticks, which the 1 ms case needed but which does not settle the loop; the best figure is still no lock within the tests' 40 ms wait.
 - `fill_offset`, `fill_offset_minus`: after the network delay moves by ten frames the fill stays 7.25 samples over or 10.6 under its target, because the fill loop's trim is limited to `FILL_LIMIT` (at most 1.57 samples at 48 kHz) and the stream keeps its presentation time. Fill within +/-2 samples holds only while the network delay stays near the one at the stream's start.
 - `unit_timebase_reset`, `unit_timebase_random`: the time base pulses a false word-clock edge about three cycles after a core reset released with the word clock high, and stamps the first rise after a reset up to half an increment late.
 - `unit_timebase_tick`: the servo tick comes three cycles after the first cycle whose local time reaches the grid point, where the specification names that cycle.
 - `commit_random`: after one stream's ring shrinks by a commit, resampled streams that the commit did not touch play a few single wrong frames. The cause is not found.
 - `period_bounds`: after its rounds of word-clock periods shorter than 512 bit clocks, in which the next edge is held off so that the count wraps, the reference later ramps down and realigns. The likely cause, a report of a period that a wrap started being paired with the last edge's timestamp, is not proven.
-- `unit_rate_overshoot`: with each unit test run as a process of its own, the drawn stimulus changed and one stream's ratio ends 0.8 ppm from the model's, outside the test's 0.5 ppm tolerance. Not analysed.
-- Review findings not fixed (the design review document has each): lock runs of the servo survive a change of reference, a realignment and holdover (C8); a measurement record across a change of reference has no defined output (C9); `FILL` runs one period ahead of the fill loop's use of it (C10); the rate estimator takes the frame period when a measurement starts (C3); `FREQ_LIMIT` above about 3,906 ppm stops the measurements (C4).
+- Review findings not fixed (the design review document has each): lock runs of the servo survive a change of reference, a realignment and holdover (C8); a measurement record across a change of reference has no defined output (C9); `FILL` runs one period ahead of the fill loop's use of it (C10); `FREQ_LIMIT` above about 3,906 ppm stops the measurements (C4).
 - Mutants m15, m24, m39, m41 and m45 survive their tests and are not in CI. m24 is equivalent by reasoning but not proved, and m45 is left with one partition unproved by the equivalence checker.
 - `make coverage` is not in CI: the whole list under Verilator needs 40 minutes to two hours of CPU time, mainly because the top-level testbench simulates only 55 to 160 us a second there. The coverage figures above were measured in batches on the RTL before the area work and the fault fixes, not on this release's RTL, and the tests listed as known failures are not excused by the coverage runner.
 - Timestamps one group apart or closer at a ratio above one (96 and 192 kHz with short packets) do not each give a measurement: a timestamp passed in a group that already holds a record is dropped.
