@@ -31,7 +31,7 @@ Rate estimator implementation
 
 The estimator has three measurement slots, because at most three streams are resampled at once and each sends at most one measurement per word-clock period. A measurement of stream s is reduced at the ports to ``departure - due`` modulo 2^48, as a low half of 32 bits, a high part of 16 bits and a borrow, and written into the lowest free slot with its stream number, its overshoot operand and its fill. A measurement of a stream that is not resampled in that cycle is dropped without a product job.
 
-One sequencer serves the full slots, lowest first, with a 34-bit adder, a 34-bit work register, a 32-bit register for E and one comparator. Each slot also takes the frame period operand, formed from ``period_i`` and the stream's rate in the cycle in which the measurement arrives. The sequencer issues the product job with the overshoot operand read from the slot and waits for the result. For an overshoot of two samples or more the multiplier has read the operand as negative, and one more adder step adds the frame operand shifted left by 11 to the shifted product. It then forms ``U - O - (theta << 8)`` as a low pass of 32 bits and a high pass of which only 16 bits are kept, in which every subtraction keeps its own carry between the two, and saturates E. For a first measurement the sequence stops after U, which it writes into O, and clears theta and T. Otherwise it compares E with the lock thresholds and runs the fill loop, the ratio integrator and the ratio offset in turn. The work register shifts by eight or by one bit per cycle, so a shift by k takes ``k / 8 + k % 8`` cycles plus one, and a left shift saturates to 32 bits as it goes. The fill target, the codec latency, the loop shifts, thresholds and limits are read while the sequence runs.
+One sequencer serves the full slots, lowest first, with a 34-bit adder, a 34-bit work register, a 32-bit register for E and one comparator. Each slot also takes the frame period operand, formed from the measurement's ``period`` and the stream's rate in the cycle in which the measurement arrives. The sequencer issues the product job with the overshoot operand read from the slot and waits for the result. For an overshoot of two samples or more the multiplier has read the operand as negative, and one more adder step adds the frame operand shifted left by 11 to the shifted product. It then forms ``U - O - (theta << 8)`` as a low pass of 32 bits and a high pass of which only 16 bits are kept, in which every subtraction keeps its own carry between the two, and saturates E. For a first measurement the sequence stops after U, which it writes into O, and clears theta and T. Otherwise it compares E with the lock thresholds and runs the fill loop, the ratio integrator and the ratio offset in turn. The work register shifts by eight or by one bit per cycle, so a shift by k takes ``k / 8 + k % 8`` cycles plus one, and a left shift saturates to 32 bits as it goes. The fill target, the codec latency, the loop shifts, thresholds and limits are read while the sequence runs.
 
 .. list-table::
    :header-rows: 1

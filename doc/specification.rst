@@ -470,7 +470,7 @@ A stream holds one record per group, and the rate estimator takes one measuremen
 
 The queue is popped at most once per frame, so timestamps one frame apart or closer are not all seen.
 
-A report gives a measurement, and an aligning frame a verdict, only if a word-clock edge was timestamped fewer than 256 core cycles before the report and ``period_i`` lies within 1/256 of the nominal 20,833.33 ns (1,365,333,333 in units of 2^-16 ns). A report that follows its edge by more, such as a start at the wrap of the bit count, or a period ended by a moved edge, drops the record, so a single odd period leaves the loops alone and a lasting shift reaches them from the next period on.
+A report gives a measurement, and an aligning frame a verdict, only if a word-clock edge was timestamped fewer than 256 core cycles before the report and ``period_i`` lies within 1/256 of the nominal 20,833.33 ns (1,365,333,333 in units of 2^-16 ns). A report that follows its edge by more, such as a start at the wrap of the bit count, or a period ended by a moved edge, drops the record, so a single odd period leaves the loops alone and a lasting shift reaches them from the next period on. The measurement carries in ``period`` the word-clock period that ended at its report's edge, which its departure uses.
 
 Fill
 ~~~~
@@ -621,10 +621,10 @@ Rate estimator
      - in
      - control structs
      - codec latency, fill targets, gains, thresholds and limits
-   * - ``step_i``, ``period_i``
+   * - ``step_i``
      - in
      - from the time base
-     - time step, measured word-clock period
+     - time step
    * - ``rate_meas_valid_i``, ``rate_meas_i``
      - in
      - ``bmcr_meas_t``
@@ -650,7 +650,7 @@ One datapath serves the four streams in turn. Each stream has a ratio integrator
 
 A measurement of stream s is handled as follows:
 
-#. The overshoot is turned into time with both of its integer bits, so any overshoot below four samples is converted, although the scheduler sends none of two samples or more. It takes one product job and, for two samples or more, one addition: ``a = overshoot[33:10]`` and ``b = frame_period >> 9``, where the frame period is ``period_i`` shifted right by log2 of the stream's frames per group, and ``ov = (A * b) >> 13`` in 2^-16 ns, with A the 24 bits of a read as unsigned. The multiplier reads a as signed, so when ``overshoot[33]`` is set the estimator adds ``b << 11`` to ``(a * b) >>> 13``, which gives the same ov. ``period_i`` and the stream's rate are taken in the cycle in which the measurement arrives and are kept with it, so the product uses the period of the edge that the report belongs to, even when another edge is timestamped before the estimator starts the measurement. For a frame period below 2^31 (a word clock above 30.5 kHz) ov lies below the exact product of overshoot and frame period by less than 1,537 units (24 ps) for overshoots below two samples and by less than 2,561 units (40 ps) below four.
+#. The overshoot is turned into time with both of its integer bits, so any overshoot below four samples is converted, although the scheduler sends none of two samples or more. It takes one product job and, for two samples or more, one addition: ``a = overshoot[33:10]`` and ``b = frame_period >> 9``, where the frame period is the measurement's ``period`` shifted right by log2 of the stream's frames per group, and ``ov = (A * b) >> 13`` in 2^-16 ns, with A the 24 bits of a read as unsigned. The multiplier reads a as signed, so when ``overshoot[33]`` is set the estimator adds ``b << 11`` to ``(a * b) >>> 13``, which gives the same ov. The period comes with the measurement and the stream's rate is taken in the cycle in which the measurement arrives, and both are kept with it, so the product uses the period of the edge that the report belongs to, even when another edge is timestamped between the report and the start of the measurement. For a frame period below 2^31 (a word clock above 30.5 kHz) ov lies below the exact product of overshoot and frame period by less than 1,537 units (24 ps) for overshoots below two samples and by less than 2,561 units (40 ps) below four.
 #. ``U = departure - ov - due - (CODEC_LATENCY << 16)`` modulo 2^48, read as signed. Due times are extended against local time within 2^31 ns, late packets are dropped and a ring holds far less than a second of audio, so U keeps its true value for any codec latency below one second.
 #. If the first flag is set, ``O = U``, theta and T are zero, R stays zero and the flag is cleared. The stream starts at equilibrium and its ratio stays one. O holds the difference between the natural fill and the fill target, which can be far larger than the trim range.
 #. Otherwise ``E = sat32(U - O - (theta << 8))``, the difference taken modulo 2^48 and read as signed. ``P = E >>> RATE_KP_SHIFT`` and ``D = E >>> RATE_KI_SHIFT``, with the shifts of the register whatever the packet interval. D is set to zero when it would push further in the direction in which the stream's last ratio offset saturated. ``R = clamp(R + D, -L, L)`` and the ratio offset is ``clamp(R + P, -L, L)``, with the fixed limit L of 4,294,967 (1,000 ppm) and the saturation flags set when the clamp acts, and ``ratio = 2^32 + offset``. The servo's scaling of its shifts to the measurement interval and its hold of D while ``I + P`` lies beyond the limit do not apply here. The fill error is ``F = fill - (FILL_TARGET << 16)`` in samples with 16 fraction bits, where fill is exactly the measurement's own ``fill`` field, never ``status_i``. With ``sh(v, k)`` an arithmetic right shift by k for k of zero or more, and a left shift by -k saturated to 32 bits otherwise, ``W = sh(F, FILL_KI_SHIFT + 8)``, ``T = clamp(T + W, -M, M)`` and ``theta = clamp(-(T + sh(F, FILL_KP_SHIFT + 8)), -M, M)`` with M = ``FILL_LIMIT``. W is taken as zero when it is positive and the stream's saturation flag of the upper ratio limit is set, or negative and the flag of the lower limit is set, with the flags as the stream's previous update left them (the flags of the anti-windup of R). Lock follows the servo with the same thresholds and ``LOCK_COUNT``, but the runs are counted in measurements of the stream, since the estimator has no tick. Its timestamp loop settles over tens of milliseconds at any packet interval, so a count of measurements never sets its lock time.

@@ -248,6 +248,7 @@ package bmcr_pkg;
     bmcr_time_t due;
     logic [OvershootW-1:0] overshoot;
     logic signed [31:0] fill;
+    logic [PeriodW-1:0] period;
   } bmcr_meas_t;
 
   // events, per stream

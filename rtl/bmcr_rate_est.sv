@@ -12,7 +12,6 @@ module bmcr_rate_est
     input  bmcr_stream_ctl_t                     stream_ctl_i     [NumStreams],
     input  bmcr_loop_ctl_t                       loop_ctl_i,
     input  logic                                 step_i,
-    input  logic                [   PeriodW-1:0] period_i,
     input  logic                                 rate_meas_valid_i,
     input  bmcr_meas_t                           rate_meas_i,
     input  bmcr_stream_status_t                  status_i         [NumStreams],
@@ -147,10 +146,10 @@ module bmcr_rate_est
       rate_meas_i.due[HalfW+HighW-1:HalfW];
   assign arrive = rate_meas_valid_i && resampled[rate_meas_i.stream];
 
-  // frame period operand of the report's own edge
+  // frame period operand from the period of the report's own edge
   logic [OperandW-1:0] arrive_frame;
 
-  assign arrive_frame = OperandW'((period_i >> frame_shift(
+  assign arrive_frame = OperandW'((rate_meas_i.period >> frame_shift(
       stream_ctl_i[rate_meas_i.stream].rate
   )) >> FrameShift);
 

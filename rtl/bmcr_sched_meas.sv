@@ -420,6 +420,7 @@ module bmcr_sched_meas
   assign meas.due = {meas_due_i[stream_q], FracW'(0)};
   assign meas.overshoot = meas_overshoot_i[stream_q];
   assign meas.fill = meas_fill_i[stream_q];
+  assign meas.period = period_q;
   assign ref_meas_o = meas;
   assign rate_meas_o = meas;
 

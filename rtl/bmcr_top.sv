@@ -357,7 +357,6 @@ module bmcr_top
       .stream_ctl_i     (stream_ctl),
       .loop_ctl_i       (loop_ctl),
       .step_i           (step),
-      .period_i         (period),
       .rate_meas_valid_i(rate_meas_valid),
       .rate_meas_i      (rate_meas),
       .status_i         (stream_status),
