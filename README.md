@@ -81,14 +81,14 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | worst image, tones 1 to 20 kHz, ratio 1 +/- 200 ppm | -75 dB or below | -99.4 dB (20 kHz tone) | `make test TEST=unit_resampler_images_minus200`, `TEST=unit_resampler_images_plus200` |
 | jitter-buffer port, busy cycles a word-clock period at full load | mean at most 4,224 | mean 3,152, worst period 3,664 | `make test TEST=full_load` |
 | resampler issue cycles a period at full load | at most 6,144, at most 128 a job | mean 3,107, worst 3,454, worst job 128 | `make test TEST=full_load` |
-| standard cells outside the SRAM macros | fewer than 40,000 | 39,247 | `make synth` |
+| standard cells outside the SRAM macros | fewer than 40,000 | 38,274 | `make synth` |
 | multipliers in the Yosys statistics | exactly 2 | 2 | `make synth` |
-| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | 79 ps, and 12 ps in the synthesis estimate of the layout | `make synth` |
+| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | 48 ps, and 6 ps in the synthesis estimate of the layout | `make synth` |
 | worst setup slack, bit clock at 40,690 ps | 0 ps or more | 10,247 ps | `make synth` |
-| layout: unrouted nets, router DRC violations | none | 0 and 0 | `make pnr` |
-| layout: worst setup slack, core clock, WC and BC | 0 ps or more | 288 ps and 933 ps | `make pnr` |
-| layout: worst hold slack, core clock and bit clock, WC | 0 ps or more | 34 ps and 70 ps | `make pnr` |
-| layout: worst hold slack, core clock and bit clock, BC | 0 ps or more | 16 ps and 32 ps | `make pnr` |
+| layout: unrouted nets, router DRC violations | none | 0 and 0, on the RTL before the rate estimator's clock gates | `make pnr` |
+| layout: worst setup slack, core clock, WC and BC | 0 ps or more | 288 ps and 933 ps, on the RTL before the rate estimator's clock gates | `make pnr` |
+| layout: worst hold slack, core clock and bit clock, WC | 0 ps or more | 34 ps and 70 ps, on the RTL before the rate estimator's clock gates | `make pnr` |
+| layout: worst hold slack, core clock and bit clock, BC | 0 ps or more | 16 ps and 32 ps, on the RTL before the rate estimator's clock gates | `make pnr` |
 | formal proofs | every proof passes | 7 of 7 (3 unbounded, 4 bounded, depths in the verification document) | `make formal` |
 | line and branch coverage of the RTL | 90 % each | 98.3 % and 97.4 %, all 43 cover points hit, measured in batches on the RTL before the area work and the fault fixes, not on this release | `make coverage` in batches |
 | mutants | every row killed, proved equivalent or waived (at most two) | 22 killed, 2 proved equivalent, 1 waived, 5 surviving of 30 | `make mutants MUTANTS=all` |
@@ -97,7 +97,7 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
-- Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 3,147 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,130 against 6,000), and in the rate estimator (5,364 against 4,400). This leaves little margin for layout buffering.
+- Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 2,174 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,281 against 6,000).
 - `lock_time_1ms`, `lock_time_1ms_minus`, `unit_servo_lock_time_1ms`: with 1 ms packets and the reset acquisition gains the loop gain is too high (one measurement per eight ticks), the phase error swings by about +/-500 ns and no lock comes within 20 ms. Lock is now qualified over elapsed ticks, which the 1 ms case needed but which does not settle the loop; the best figure is still no lock within the tests' 40 ms wait.
 - `fill_offset`, `fill_offset_minus`: after the network delay moves by ten frames the fill stays 7.25 samples over or 10.6 under its target, because the fill loop's trim is limited to `FILL_LIMIT` (at most 1.57 samples at 48 kHz) and the stream keeps its presentation time. Fill within +/-2 samples holds only while the network delay stays near the one at the stream's start.
 - The fill sample of a resampled stream (`FILL` and the fill loop's input) moves in steps of `PACKET_FRAMES`, because the timestamped index starts a packet and the commit index moves by whole packets. A `FILL_TARGET` between two steps is held only as the mean of the samples (the unit specification, Fill).
