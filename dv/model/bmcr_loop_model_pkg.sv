@@ -397,12 +397,12 @@ package bmcr_loop_model_pkg;
       return loop[s].locked;
     endfunction
 
-    // operands of the overshoot product
+    // operands of the overshoot product, from the period that the measurement carries
     function bmcr_prod_req_t product_request(bmcr_meas_t meas);
       bmcr_prod_req_t request;
       logic [PeriodW-1:0] frame_period;
       logic [63:0] overshoot;
-      frame_period = period >> frames_log2(stream_ctl[meas.stream].rate);
+      frame_period = meas.period >> frames_log2(stream_ctl[meas.stream].rate);
       overshoot = 64'(meas.overshoot);
       request.a = {1'b0, overshoot[OvershootTop:OvershootShift]};
       request.b = ProdBW'(frame_period >> PeriodShift);

@@ -50,22 +50,21 @@ module bmcr_loops_rate_mon
     input logic rst_ni,
     input logic rate_meas_valid_i,
     input bmcr_meas_t rate_meas_i,
-    input logic [PeriodW-1:0] period_i,
     input bmcr_stream_ctl_t stream_ctl_i[NumStreams],
     input logic prod_valid_o,
     input logic prod_ready_i,
     input bmcr_prod_req_t prod_o
 );
 
-  // the operands of the specification, with period_i and the rate of the arrival cycle
+  // the operands of the specification, with the measurement's period and the rate of its arrival
   function automatic bmcr_prod_req_t expected_request(bmcr_meas_t meas);
     bmcr_prod_req_t request;
     logic [PeriodW-1:0] frame_period;
     logic [63:0] overshoot;
     case (stream_ctl_i[meas.stream].rate)
-      Rate96k: frame_period = period_i >> 1;
-      Rate192k: frame_period = period_i >> 2;
-      default: frame_period = period_i;
+      Rate96k: frame_period = meas.period >> 1;
+      Rate192k: frame_period = meas.period >> 2;
+      default: frame_period = meas.period;
     endcase
     overshoot = 64'(meas.overshoot);
     request.a = {1'b0, overshoot[33:10]};
@@ -118,7 +117,6 @@ bind bmcr_rate_est bmcr_loops_rate_mon loops_rate_mon (
     .rst_ni(rst_ni),
     .rate_meas_valid_i(rate_meas_valid_i),
     .rate_meas_i(rate_meas_i),
-    .period_i(period_i),
     .stream_ctl_i(stream_ctl_i),
     .prod_valid_o(prod_valid_o),
     .prod_ready_i(prod_ready_i),

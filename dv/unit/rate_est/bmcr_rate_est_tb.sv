@@ -55,7 +55,6 @@ module bmcr_rate_est_tb;
       .stream_ctl_i(stream_ctl),
       .loop_ctl_i(loop_ctl),
       .step_i(step),
-      .period_i(period),
       .rate_meas_valid_i(rate_meas_valid),
       .rate_meas_i(rate_meas),
       .status_i(status),
@@ -315,6 +314,7 @@ module bmcr_rate_est_tb;
     offset_time = longint'(timing_offset[s] + lag[s] * frame_units(s) + noise);
 
     meas.stream = StreamW'(s);
+    meas.period = period;
     meas.overshoot = overshoot_wide ? wide_overshoot() : $urandom;
     due_time[s] += (64'd125_000 << FracW) + 64'($urandom_range(0, 65535));
     meas.due = due_time[s];
@@ -1133,9 +1133,9 @@ module bmcr_rate_est_tb;
     end
   endtask
 
-  // The frame period of the product job is the one at the measurement's arrival. Product jobs
-  // are held off so that the measurements wait in their slots, and period_i moves in the cycle
-  // after each arrival, so a period taken later gives a product job that matches no measurement.
+  // The frame period of the product job is the one that the measurement carries. Product jobs
+  // are held off so that three measurements with different periods wait in their slots, so a
+  // period taken from anywhere else gives a product job that matches no measurement.
   task automatic test_period_held();
     int streams[$];
     start(5);
@@ -1152,10 +1152,7 @@ module bmcr_rate_est_tb;
       ready_percent = 0;
       foreach (streams[i]) begin
         period = NominalPeriod + 32'($urandom_range(0, 400_000)) - 32'd200_000;
-        model.period = period;
         send_meas(streams[i], 1'b0);
-        period = period + 32'd150_000;
-        model.period = period;
         idle($urandom_range(0, 3));
       end
       idle($urandom_range(0, 40));
@@ -1164,7 +1161,6 @@ module bmcr_rate_est_tb;
       foreach (streams[i]) advance_plant(streams[i]);
     end
     period = NominalPeriod;
-    model.period = period;
     drain();
   endtask
 

@@ -236,6 +236,7 @@ module bmcr_servo_tb;
     bmcr_meas_t meas;
     due_time += (64'd125_000 << FracW) + 64'($urandom_range(0, 65535));
     meas.stream = global_ctl.ref_select;
+    meas.period = period;
     meas.due = due_time;
     meas.departure = bmcr_time_t'(due_time + latency_units(global_ctl) + error_units);
     meas.overshoot = '0;
