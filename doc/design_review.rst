@@ -247,7 +247,7 @@ The period rule of the codec ports, the clock gates of the ports and the registe
      - The rate estimator takes the frame period when a measurement starts, up to 300 cycles after the report, so a glitch edge in between gives a wrong frame period for the overshoot.
      - minor
      - The estimator takes the frame period and the stream's rate in the cycle in which the measurement arrives and keeps them in the measurement's slot.
-     - ``unit_rate_period_held``, ``glitch_period`` (fails: a glitch edge between the report and the measurement's arrival still reaches the product, listed as a known issue)
+     - ``unit_rate_period_held``, ``glitch_period``
    * - C4
      - A ``FREQ_LIMIT`` above about 3,906 ppm lets the servo drive the word clock so far that no period passes the scheduler's check, and no measurement returns.
      - minor

@@ -95,7 +95,7 @@ Tests
    * - ``ref_switch_200ppm``
      - change of reference from a talker at -100 ppm to a resampled stream whose talker runs at +100 ppm, committed at the moment that puts the first measurement of the new reference within ``LOCK_THRESHOLD``. The servo's runs are replayed from the ticks and measurements at its ports with both runs ended at ``ref_change_i``, and ``locked_o`` must rise within 20 cycles after the tick at which that good run reaches ``LOCK_COUNT``, never before. After lock every sample of the new reference leaves within +/-100 ns of its due time plus ``CODEC_LATENCY`` for 10 ms, and none is skipped or repeated
    * - ``glitch_period``
-     - three resampled 16-channel streams with one-frame packets, so that every word-clock edge reports three measurements while the resampler keeps the multiplier busy, and 24 glitches of the word clock 3 to 26 bit clocks after an edge. Every product job must carry the frame period of its measurement's arrival, the U of every measurement (departure minus the overshoot time, due and ``CODEC_LATENCY``) must stay within 100 ns of the first, and ``RATIO`` of every stream, read every few microseconds, must stay within its spread over 3 ms before the glitches plus 5 ppm, where a product job that took the glitch's period moves it by hundreds of ppm. The fill loop is shifted out so that the ratio shows the timestamp loop alone
+     - three resampled 16-channel streams with one-frame packets, so that every word-clock edge reports three measurements while the resampler keeps the multiplier busy, and 24 glitches of the word clock 3 to 26 bit clocks after an edge. Every product job must carry the frame period of the period that its measurement carries, the U of every measurement (departure minus the overshoot time, due and ``CODEC_LATENCY``) must stay within 100 ns of the first, and ``RATIO`` of every stream, read every few microseconds, must stay within its spread over 3 ms before the glitches plus 5 ppm, where a product job that took the glitch's period moves it by hundreds of ppm. The fill loop is shifted out so that the ratio shows the timestamp loop alone
    * - ``ref_switch_records``
      - a change of reference while both streams hold a record, with one-frame packets so that they always do. After the write of ``REF_SELECT`` neither the servo nor the rate estimator receives a measurement of either stream in its old role, both resume in their new roles within 5 ms, and every reference measurement of the new reference carries a zero overshoot
    * - ``stale_at_ring_depth``, ``gap_at_ring_depth``, ``overrun_first_frame``, ``fill_register``, ``runtime_commit``, ``lost_group_skip``, ``reset_edges``
@@ -127,7 +127,7 @@ Tests
    * - ``unit_servo_*``
      - bit-exact frequency words, responses against linear loop theory for 125 us and 1 ms measurement periods, lock qualified over ticks with measurements at any spacing (``unit_servo_lock_ticks``), lock time from 100 ppm at 125 us and 1 ms measurement periods, holdover, steps, realignment, clamps
    * - ``unit_rate_*``
-     - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium, fill errors of +/-10 samples at the reset gains against the fill loop's theory (``unit_rate_fill_plus10``, ``unit_rate_fill_minus10``), the fill taken from the record and never from the status (``unit_rate_fill_record``), overshoots up to four samples at every rate (``unit_rate_overshoot``), the frame period of the product job taken at the measurement's arrival while ``period_i`` moves in the next cycle and the jobs wait (``unit_rate_period_held``), and a ten-sample fill error within the reset trim limit that drives the ratio into its clamp, where the fill integrator must hold and the fill return without swinging past the target by more than two samples (``unit_rate_fill_authority``). A ratio is checked against the talker plus the slope of the trim, because the timestamp loop follows a trim that still moves
+     - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium, fill errors of +/-10 samples at the reset gains against the fill loop's theory (``unit_rate_fill_plus10``, ``unit_rate_fill_minus10``), the fill taken from the record and never from the status (``unit_rate_fill_record``), overshoots up to four samples at every rate (``unit_rate_overshoot``), the frame period of the product job taken from the period that each of three waiting measurements carries (``unit_rate_period_held``), and a ten-sample fill error within the reset trim limit that drives the ratio into its clamp, where the fill integrator must hold and the fill return without swinging past the target by more than two samples (``unit_rate_fill_authority``). A ratio is checked against the talker plus the slope of the trim, because the timestamp loop follows a trim that still moves
    * - ``unit_sched_meas_role``
      - the measurement sequencer of the scheduler with a record of each stream made under each reference selection and finished under each: a record goes to ``ref_meas_o`` only if it was made by the reference and its stream is still selected, to ``rate_meas_o`` only if it was made by a resampled stream that is still not selected, and is dropped otherwise, with the departure at the reported edge
    * - ``unit_timebase_edges``

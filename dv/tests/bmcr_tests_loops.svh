@@ -904,8 +904,8 @@ localparam real LoopsGlitchBoundPpm = 5.0;
 localparam int unsigned LoopsGlitches = 24;
 
 // Product jobs from a time on that carry no operands of a measurement which arrived before them,
-// with the frame period of its arrival cycle. Jobs are served by slot, so any pending arrival may
-// match.
+// with the period that the measurement carries. Jobs are served by slot, so any pending arrival
+// may match.
 function automatic int unsigned loops_unmatched_products(realtime from, output int unsigned jobs);
   bmcr_loops_mon_pkg::product_t pending[$];
   int unsigned unmatched;
@@ -934,7 +934,7 @@ function automatic int unsigned loops_unmatched_products(realtime from, output i
       unmatched++;
       if (unmatched <= 3)
         fail($sformatf(
-             "glitch_period: product job a=%0d b=%0d at %0t matches no measurement with the frame period of its arrival",
+             "glitch_period: product job a=%0d b=%0d at %0t matches the period of no waiting measurement",
              bmcr_loops_mon_pkg::issued_products[i].request.a,
              bmcr_loops_mon_pkg::issued_products[i].request.b,
              bmcr_loops_mon_pkg::issued_products[i].at
@@ -1129,11 +1129,11 @@ task automatic test_loops_glitch_period();
   check(waiting >= LoopsGlitches / 2, $sformatf(
         "%s: only %0d glitches came after a measurement of their edge", What, waiting));
   unmatched = loops_unmatched_products(glitches_from, jobs);
-  note($sformatf("%s: %0d product jobs over the glitches, %0d without the period of their arrival",
+  note($sformatf("%s: %0d product jobs over the glitches, %0d without their measurement's period",
                  What, jobs, unmatched));
   check(jobs >= 1000, $sformatf("%s: only %0d product jobs over the glitches", What, jobs));
   check(unmatched == 0, $sformatf(
-        "%s: %0d product jobs without the frame period of their measurement's arrival", What,
+        "%s: %0d product jobs without the period of their measurement", What,
         unmatched));
   for (int unsigned s = 1; s < NumStreams; s++) begin
     if (loops_offset_spread(s, glitches_from, What) > 100.0)
