@@ -98,37 +98,37 @@ Per-stream state that moves into a register array is read at the start of a visi
      - 7,959
      - One shadow and one active copy of each stream field, and one work copy for the commit in place of the four snapshots. The commit check runs in 12-cycle turns on one accumulator and one comparator pair. The twelve event counters sit in one array with one shared saturating incrementer and a pending flag per counter. Reads are selected from the captured address in the access phase with no read data register. Every byte lane, counter and configuration copy is written through its own clock gate instead of a load multiplexer per bit.
      - 4,000
-     - 3,182
+     - 3,199
    * - ingress, with the beat FIFO and timestamp store
      - 8,101
      - One copy of the base, ring depth and channel count for the packet in progress, the rest read from the active configuration. The per-stream index state is written only from the packet's write index and header, with no incrementer or comparator per stream, and every timestamp push goes through the store's RAM. Each beat FIFO entry is written through a clock gate. Gating the gap records as well saves about 500 cells more, but then left the core clock 21 ps short in one build, so they keep their multiplexers.
      - 5,600
-     - 5,743
+     - 5,695
    * - scheduler
      - 9,873
      - The fill and the look-ahead come from the shared frame preparation and duplicate registers are gone, but the one time-shared playout datapath was not built: the four playout controllers remain, with 397 registers each. The fill, the wider overshoot of the measurement records, the latched partition and the checks of edge and period were added.
      - 6,000
-     - 10,130
+     - 10,281
    * - codec ports, four
      - 7,720
      - The frame and slot decode moves into the framer. Only the enable crosses into the bit-clock domain through a synchronizer, and rate and channel count are taken at the period start that enables the port. A slot's sample is sent straight from the FIFO head, each FIFO side registers only its Gray pointer, and each FIFO entry is written through a clock gate.
      - 6,000
-     - 3,906
+     - 3,903
    * - rate estimator
      - 6,218
-     - Three measurement slots instead of four, U and O kept modulo 2^48, the frame period taken when a measurement starts, and every width cut to what the loop arithmetic needs. The loop state of the four streams (828 flops) is not behind clock gates.
+     - Three measurement slots instead of four, U and O kept modulo 2^48, the frame period kept with each measurement, and every width cut to what the loop arithmetic needs. The loop state of each stream is written through seven clock gates.
      - 4,400
-     - 5,364
+     - 4,096
    * - resampler
      - 3,424
      - unchanged
      - 3,450
-     - 3,330
+     - 3,325
    * - servo
      - 2,181
      - Lock qualified over elapsed ticks, and the adder and comparator selects registered with a carry-select adder for timing.
      - 2,300
-     - 2,278
+     - 2,345
    * - time base
      - 2,104
      - The tick grid kept modulo 2^36 units, the upper halves of local time compared as they arrive, and no copy of the latency or of the step window.
@@ -138,19 +138,19 @@ Per-stream state that moves into a register array is read at the start of a visi
      - 44
      - takes the shared frame and slot decode
      - 150
-     - 58
+     - 60
    * - top level
      - 2,962
      - follows from the registers that leave each unit
      - 2,300
-     - 3,546
+     - 3,660
    * - total
      - 50,583
      -
      - 36,100
-     - 39,247
+     - 38,274
 
-The figures after the changes come from one ``make synth`` of the whole block, and the synthesis optimizes across units, so a unit's figure can move by a few percent from build to build. The block is under 40,000 cells, with 184 integrated clock gates, but the plan's total of 36,100 is missed by 3,147, mainly in the scheduler, whose time-shared playout was not built, and in the rate estimator. The core clock keeps 79 ps of slack in synthesis and 12 ps in the layout estimate.
+The figures after the changes come from one ``make synth`` of the whole block, and the synthesis optimizes across units, so a unit's figure can move by a few percent from build to build. The block is under 40,000 cells, with 212 integrated clock gates, but the plan's total of 36,100 is missed by 2,174, mainly in the scheduler, whose time-shared playout was not built. The core clock keeps 48 ps of slack in synthesis and 6 ps in the layout estimate.
 
 The unit figures before the plan add up to 50,586, three more than the report's total, because the report counts some cells twice at unit boundaries.
 
@@ -285,11 +285,13 @@ Time base
      - pulse
      - servo tick every 125,000 ns
 
-The increment is the last advance of local time that was not a step. An advance that is negative, or differs from the increment by more than one sixteenth of it, is a step. A step pulses ``step_o``, leaves the increment unchanged, invalidates the period until two more edges have been timestamped, and re-anchors the tick grid. The first advance after reset sets the increment and is never a step. ``edge_time_o`` and ``period_o`` hold their values from one edge pulse to the next.
+The increment is the last advance of local time that was not a step. An advance that is negative, or differs from the increment by more than one sixteenth of it, is a step. An advance of 2^24 units (256 ns) or more is also a step, because only the low 24 bits of the advance are subtracted, and the increment of the core clock, about 2.6 ns, lies far below that. A step pulses ``step_o``, leaves the increment unchanged, invalidates the period until two more edges have been timestamped, and re-anchors the tick grid. The first advance after reset sets the increment and is never a step. ``edge_time_o`` and ``period_o`` hold their values from one edge pulse to the next.
 
-A rising edge of the synchronized word clock is timestamped with the registered local time of the cycle in which the edge is detected, minus the mean latency from the pin to that cycle. The latency is L + 1/2 increments, where L is the number of whole cycles between the synchronizer's first flop and the detection cycle, and it is formed by shifts and adds of the increment.
+The local time source is a register on the core clock, so ``time_i`` holds the local time of the rising clock edge that last wrote it, and ``now_o`` presents that value one cycle later. The advance into ``now_o`` is formed from ``time_i`` and ``now_o`` as the new time arrives and is judged in the next cycle, so ``step_o`` pulses in the cycle after the stepped time is registered.
 
-The tick grid is anchored at the first local time after reset or after a step, and ``tick_o`` pulses in the first cycle whose local time has reached the next grid point, which then moves on by 125,000 ns. Because the next grid point never lies more than about one tick from local time, the grid and the samples it is compared with are kept modulo 2^36 of the time unit (about 1.05 ms), and the comparison is made on the sign of their 36-bit difference.
+A rising edge of the synchronized word clock is timestamped with the registered local time of the cycle in which the edge is detected, minus the mean latency from the pin to that cycle. The latency is L + 1/2 increments, where L is the number of whole cycles strictly between the synchronizer's first flop and the detection cycle, and it is formed by shifts and adds of the increment. The synchronizer and the last sample reset high, so a word clock that is high when a core reset is released gives no edge until it has been sampled low. The first advance after reset is judged before any edge can be detected, so the first edge is stamped with that increment.
+
+The tick grid is anchored at the first local time after reset or after a step, and ``tick_o`` pulses in the cycle after the first cycle whose registered local time (``now_o``) has reached the next grid point, which then moves on by 125,000 ns. The cycle of latency is fixed. A tick must not fall on a stepped time, and the step decision on a sample can only be made in the cycle in which that sample is registered, because ``time_i`` arrives late in the cycle and the window comparison follows the subtraction. The servo uses the tick only to pace its updates and never as a time, so the latency adds nothing to its phase error. Because the next grid point never lies more than about one tick from local time, the grid and the samples it is compared with are kept modulo 2^36 of the time unit (about 1.05 ms), and the comparison is made on the sign of their 36-bit difference.
 
 Scheduler
 ---------
@@ -470,14 +472,16 @@ A stream holds one record per group, and the rate estimator takes one measuremen
 
 The queue is popped at most once per frame, so timestamps one frame apart or closer are not all seen.
 
-A report gives a measurement, and an aligning frame a verdict, only if a word-clock edge was timestamped fewer than 256 core cycles before the report and ``period_i`` lies within 1/256 of the nominal 20,833.33 ns (1,365,333,333 in units of 2^-16 ns). A report that follows its edge by more, such as a start at the wrap of the bit count, or a period ended by a moved edge, drops the record, so a single odd period leaves the loops alone and a lasting shift reaches them from the next period on.
+A record keeps the role that its stream had when the record was made. When its measurement is finished, it goes to ``ref_meas_o`` only if it was made by the reference and its stream is still ``global_ctl_i.ref_select``, and to ``rate_meas_o`` only if it was made by a resampled stream that is still not selected. A record made before a change of ``ref_select`` and finished after it is therefore dropped, and no event or counter records the drop. Both streams concerned pop their heads unused until they take their new roles, so after a change each stream's measurements resume with its first record in the new role.
+
+A report gives a measurement, and an aligning frame a verdict, only if a word-clock edge was timestamped fewer than 256 core cycles before the report and ``period_i`` lies within 1/256 of the nominal 20,833.33 ns (1,365,333,333 in units of 2^-16 ns). A report that follows its edge by more, such as a start at the wrap of the bit count, or a period ended by a moved edge, drops the record, so a single odd period leaves the loops alone and a lasting shift reaches them from the next period on. The measurement carries in ``period`` the word-clock period that ended at its report's edge, which its departure uses.
 
 Fill
 ~~~~
 
-The fill of a stream is ``commit_index * 2^16 - floor(n * 2^16)`` for the read position n (i of the reference, x of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in every frame that records a measurement, from the commit index as the frame is prepared and the read position of that frame before its advance. The record carries the sample to ``ref_meas_o.fill`` or ``rate_meas_o.fill``, and the rate estimator's fill loop uses ``rate_meas_o.fill``.
+The fill of a stream is ``commit_index * 2^16 - floor(n * 2^16)`` for the read position n (i of the reference, x of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in every frame that records a measurement, from the commit index as the frame is prepared and the read position of that frame before its advance. The record carries the sample to ``ref_meas_o.fill`` or ``rate_meas_o.fill``, and the rate estimator's fill loop uses ``rate_meas_o.fill``. A talker's timestamped index is the first index of its packet, and the commit index moves by a whole packet within the few hundred core cycles that the packet's writes take. The sample of a resampled stream is therefore nearly always a whole number of packets minus the overshoot, so it moves in steps of ``PACKET_FRAMES``, and a ``FILL_TARGET`` between two such values is reached only as the mean of the samples.
 
-``status_o[s].fill`` holds the latest sample of stream s and is zero while the stream is not playing. ``status_o[s].ratio`` is ``ratio_i[s]``.
+``status_o[s].fill`` holds the latest sample of stream s from the frame that records it, and is zero while the stream is not playing. It therefore runs about one word-clock period ahead of the fill loop, and also shows samples whose measurement is never sent. ``status_o[s].ratio`` is ``ratio_i[s]``.
 
 Resampler
 ---------
@@ -621,10 +625,10 @@ Rate estimator
      - in
      - control structs
      - codec latency, fill targets, gains, thresholds and limits
-   * - ``step_i``, ``period_i``
+   * - ``step_i``
      - in
      - from the time base
-     - time step, measured word-clock period
+     - time step
    * - ``rate_meas_valid_i``, ``rate_meas_i``
      - in
      - ``bmcr_meas_t``
@@ -650,10 +654,10 @@ One datapath serves the four streams in turn. Each stream has a ratio integrator
 
 A measurement of stream s is handled as follows:
 
-#. The overshoot is turned into time with both of its integer bits, so any overshoot below four samples is converted, although the scheduler sends none of two samples or more. It takes one product job and, for two samples or more, one addition: ``a = overshoot[33:10]`` and ``b = frame_period >> 9``, where the frame period is ``period_i`` shifted right by log2 of the stream's frames per group, and ``ov = (A * b) >> 13`` in 2^-16 ns, with A the 24 bits of a read as unsigned. The multiplier reads a as signed, so when ``overshoot[33]`` is set the estimator adds ``b << 11`` to ``(a * b) >>> 13``, which gives the same ov. ``period_i`` and the stream's rate are taken in the cycle in which the measurement arrives and are kept with it, so the product uses the period of the edge that the report belongs to, even when another edge is timestamped before the estimator starts the measurement. For a frame period below 2^31 (a word clock above 30.5 kHz) ov lies below the exact product of overshoot and frame period by less than 1,537 units (24 ps) for overshoots below two samples and by less than 2,561 units (40 ps) below four.
+#. The overshoot is turned into time with both of its integer bits, so any overshoot below four samples is converted, although the scheduler sends none of two samples or more. It takes one product job and, for two samples or more, one addition: ``a = overshoot[33:10]`` and ``b = frame_period >> 9``, where the frame period is the measurement's ``period`` shifted right by log2 of the stream's frames per group, and ``ov = (A * b) >> 13`` in 2^-16 ns, with A the 24 bits of a read as unsigned. The multiplier reads a as signed, so when ``overshoot[33]`` is set the estimator adds ``b << 11`` to ``(a * b) >>> 13``, which gives the same ov. The period comes with the measurement and the stream's rate is taken in the cycle in which the measurement arrives, and both are kept with it, so the product uses the period of the edge that the report belongs to, even when another edge is timestamped between the report and the start of the measurement. For a frame period below 2^31 (a word clock above 30.5 kHz) ov lies below the exact product of overshoot and frame period by less than 1,537 units (24 ps) for overshoots below two samples and by less than 2,561 units (40 ps) below four.
 #. ``U = departure - ov - due - (CODEC_LATENCY << 16)`` modulo 2^48, read as signed. Due times are extended against local time within 2^31 ns, late packets are dropped and a ring holds far less than a second of audio, so U keeps its true value for any codec latency below one second.
 #. If the first flag is set, ``O = U``, theta and T are zero, R stays zero and the flag is cleared. The stream starts at equilibrium and its ratio stays one. O holds the difference between the natural fill and the fill target, which can be far larger than the trim range.
-#. Otherwise ``E = sat32(U - O - (theta << 8))``, the difference taken modulo 2^48 and read as signed. ``P = E >>> RATE_KP_SHIFT`` and ``D = E >>> RATE_KI_SHIFT`` update R and the ratio offset exactly as the servo updates I and Y, with the fixed limit of 4,294,967 (1,000 ppm), and ``ratio = 2^32 + offset``. The fill error is ``F = fill - (FILL_TARGET << 16)`` in samples with 16 fraction bits, where fill is exactly the measurement's own ``fill`` field, never ``status_i``. With ``sh(v, k)`` an arithmetic right shift by k for k of zero or more, and a left shift by -k saturated to 32 bits otherwise, ``W = sh(F, FILL_KI_SHIFT + 8)``, ``T = clamp(T + W, -M, M)`` and ``theta = clamp(-(T + sh(F, FILL_KP_SHIFT + 8)), -M, M)`` with M = ``FILL_LIMIT``. W is taken as zero when it is positive and the stream's saturation flag of the upper ratio limit is set, or negative and the flag of the lower limit is set, with the flags as the stream's previous update left them (the flags of the anti-windup of R). Lock follows the servo with the same thresholds and ``LOCK_COUNT``, but the runs are counted in measurements of the stream, since the estimator has no tick. Its timestamp loop settles over tens of milliseconds at any packet interval, so a count of measurements never sets its lock time.
+#. Otherwise ``E = sat32(U - O - (theta << 8))``, the difference taken modulo 2^48 and read as signed. ``P = E >>> RATE_KP_SHIFT`` and ``D = E >>> RATE_KI_SHIFT``, with the shifts of the register whatever the packet interval. D is set to zero when it would push further in the direction in which the stream's last ratio offset saturated. ``R = clamp(R + D, -L, L)`` and the ratio offset is ``clamp(R + P, -L, L)``, with the fixed limit L of 4,294,967 (1,000 ppm) and the saturation flags set when the clamp acts, and ``ratio = 2^32 + offset``. The servo's scaling of its shifts to the measurement interval and its hold of D while ``I + P`` lies beyond the limit do not apply here. The fill error is ``F = fill - (FILL_TARGET << 16)`` in samples with 16 fraction bits, where fill is exactly the measurement's own ``fill`` field, never ``status_i``. With ``sh(v, k)`` an arithmetic right shift by k for k of zero or more, and a left shift by -k saturated to 32 bits otherwise, ``W = sh(F, FILL_KI_SHIFT + 8)``, ``T = clamp(T + W, -M, M)`` and ``theta = clamp(-(T + sh(F, FILL_KP_SHIFT + 8)), -M, M)`` with M = ``FILL_LIMIT``. W is taken as zero when it is positive and the stream's saturation flag of the upper ratio limit is set, or negative and the flag of the lower limit is set, with the flags as the stream's previous update left them (the flags of the anti-windup of R). Lock follows the servo with the same thresholds and ``LOCK_COUNT``, but the runs are counted in measurements of the stream, since the estimator has no tick. Its timestamp loop settles over tens of milliseconds at any packet interval, so a count of measurements never sets its lock time.
 
 So a sample that leaves late raises the ratio and the stream reads faster, and a ring that holds more than its target lowers theta, which does the same.
 
@@ -661,12 +665,14 @@ The fill loop holds the ring at its target by giving up the presentation-time al
 
 The fill loop therefore sees one definition of fill, the one of section Scheduler, Fill: the commit index minus the read position in samples with 16 fraction bits, signed 32 bits, sampled in the frame that records the measurement and carried in the record as ``bmcr_meas_t.fill``. The stream's ``FILL`` register shows the same sample.
 
+The loop state of each stream is written through clock gates (``bmcr_clock_gate``, section Wrappers) instead of a hold multiplexer per bit, one gate for each group that is written in the same cycle: the low and the high part of O, T, theta, R, the commit group (ratio offset, saturation flags, counts and lock) and ``phase_error_o``. The gates of R and of the commit group are also open while the stream is not resampled, which clears them. The enables are formed from flops and settle within half a cycle. The first flag, the deferred step and ``lock_change_o`` keep their multiplexers.
+
 The estimator holds three measurements, one per resampled stream, and finishes each within 300 cycles, waits for the product job and the other streams included. It therefore takes every measurement as long as no stream sends its next one within 300 cycles of the last. The scheduler holds one record per stream and group and sends it on the group's report, so a stream sends at most one measurement per word-clock period (8,000 cycles). With 1-frame packets at 192 kHz a stream has four timestamps per word-clock period, and the scheduler records them one per group, so the rate loop sees at most one measurement per stream and word-clock period (48 kHz) whatever the packet size, and none is dropped as long as the timestamps do not come faster than that on average. The servo takes a measurement within 8 cycles, and ticks are at least 16 cycles apart.
 
 Codec port and framer
 ---------------------
 
-``bmcr_tdm_framer`` captures ``wclk_i`` on the rising edge of ``bclk_i``, detects its rising edge and keeps the 9-bit bit count of the period, which restarts at every edge and wraps after 512. It decodes the count once for the four ports: the bit within the slot, the first bit of every slot after slot 0, and for each rate the slot index, the first bit of a frame and whether the frame is the last of the period. With L the count of the period in play plus one, which equals P of the interface, it pulses ``period_start_o`` at bit 0 after a wrap and after an edge with L of 256 or more, and ``period_cut_o`` at bit 0 after an edge with L from 24 to 255. An edge with L below 24 gives neither pulse and restarts the count, except a late edge. A late edge comes with L of 1 or 2 in a period that a wrap started. It leaves the count running and is stored as L, and at the next count of 511 the count is held for L more bit clocks before it wraps or the next edge restarts it. The held bits are the zero padding of the last slot, so no frame sync and no sample bit moves. Each ``bmcr_codec_port`` picks the decode of its own rate and launches ``tdm_fsync_o`` and ``tdm_sdata_o`` from flops on the falling edge of ``bclk_i``.
+``bmcr_tdm_framer`` captures ``wclk_i`` on the rising edge of ``bclk_i``, detects its rising edge and keeps the 9-bit bit count of the period, which restarts at every edge and wraps after 512. It decodes the count once for the four ports: the bit within the slot, the first bit of every slot after slot 0, and for each rate the slot index, the first bit of a frame and whether the frame is the last of the period. With L the count of the period in play plus one, which equals P of the interface, it pulses ``period_start_o`` at bit 0 after a wrap and after an edge with L of 256 or more, and ``period_cut_o`` at bit 0 after an edge with L from 24 to 255. In a period that a wrap started, the bounds are 257 and 24 to 256. An edge with L below 24 gives neither pulse and restarts the count, except a late edge. A late edge comes with L of 1 or 2 in a period that a wrap started. It leaves the count running and is stored as L, and at the next count of 511 the count is held for L more bit clocks before it wraps or the next edge restarts it. The held bits are the zero padding of the last slot, so no frame sync and no sample bit moves. Each ``bmcr_codec_port`` picks the decode of its own rate and launches ``tdm_fsync_o`` and ``tdm_sdata_o`` from flops on the falling edge of ``bclk_i``.
 
 .. list-table::
    :header-rows: 1
@@ -749,6 +755,8 @@ The register file keeps one shadow and one active copy of each stream configurat
 Register bits hold their value through clock gates instead of a load multiplexer per bit. They use the clock-gate wrapper ``bmcr_clock_gate`` (section Wrappers), which passes the clock only while the enable sampled on the falling edge is high, so the gated clock cannot glitch and the bits take their data on the next rising edge. Each byte lane of a register word (``bmcr_regs_word``), each counter, each active copy and the work copy has its own gate. The enables come from rising-edge flops and settle within half a cycle. A register write is therefore taken from the transfer captured in the setup phase, which relies on the APB master keeping ``psel`` and ``penable`` high in the access phase, as the protocol requires and an assertion checks. A transfer is captured in any cycle in which ``psel`` is high and no transfer is held. Normally that is the setup phase. An access phase whose setup phase was cleared by a core reset is captured in its first cycle with ``pready`` low, and completes in the next cycle.
 
 The partition check runs in a sequencer with one work copy of a stream configuration, one accumulator and one pair of comparators. A turn takes 12 cycles: the work copy is loaded from the shadow, base + C x D is formed in six cycles by doubling and adding over the five bits of C, the partition is compared with each other stream's active partition in four cycles, and the last cycle writes the active copy from the work copy or clears the active enable. The end of every accepted partition is kept next to its active configuration for the overlap tests. A stream that the enable commit has not checked yet takes no part in them. A refusal keeps the other active fields, records the reason for ``STATE.REFUSAL`` and pulses ``restart_o`` as an accepted commit does, so the ingress and the scheduler take the disabled configuration at their next boundary. An assertion at the end of ``bmcr_regs_commit`` checks that no two enabled active partitions share a word, leaving out streams that still wait for their turn in the enable commit.
+
+``FREQ_LIMIT`` is saturated at its largest value (Beatrice-MCR interface, section Registers) on its way to the servo and to the read data, while the register itself keeps what was written. At that value a word clock from a synthesizer up to 100 ppm off its nominal frequency still gives periods within the scheduler's 1/256 check (section Measurement records), the timestamps' error of up to one core cycle included, so the servo cannot drive the word clock to where no measurement returns. The longer periods of a slow word clock set the bound, which lies near 3,667 ppm.
 
 The twelve late, missing and discontinuity counters sit in one array with one saturating incrementer, and each counter has a pending flag for an event not yet added. In each cycle the incrementer serves one counter: a pending counter that has a new event first, then the lowest pending counter, then a new event. A counter read takes the incrementer's operand select in its access phase and serves its own counter if that one waits. A clear takes the counter's write in its access phase, sets the counter to the event of its own cycle and drops the pending flag, and no increment is served in that cycle. No event is lost while counted events come at most one in two cycles, which the ingress keeps because it decides a packet in five cycles at the fastest. An assertion checks that no counter gets an event while an earlier one still waits.
 
