@@ -4,9 +4,5 @@
 // measurement records, so the fraction of local time has no reader
 lint_off -rule UNUSEDSIGNAL -file "*/bmcr_top.sv" -match "*'now'[15:0]*"
 
-// the servo times its realignment from its own period_i, so the period
-// carried in the reference's records has no reader there
-lint_off -rule UNUSEDSIGNAL -file "*/bmcr_servo.sv" -match "*'ref_meas_i'[31:0]*"
-
 // disable iff of the concurrent assertions reads the asynchronous reset
 lint_off -rule SYNCASYNCNET

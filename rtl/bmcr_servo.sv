@@ -674,6 +674,7 @@ module bmcr_servo
     ref_meas_i.stream,
     ref_meas_i.overshoot,
     ref_meas_i.fill,
+    ref_meas_i.period,
     loop_ctl_i.rate_kp_shift,
     loop_ctl_i.rate_ki_shift,
     loop_ctl_i.fill_kp_shift,
