@@ -101,6 +101,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - Servo lock margin with 1 ms packets: over the half frame of starting errors the unit test's worst lock is 16.0 ms after the first tick, and a fixed-point model gives 17.0 ms when every word takes effect one tick after its measurement. With the 2.3 ms that the reference takes to start playing after the enable, little of the 20 ms target is left. A 100 ppm frequency step after lock peaks at 88 to 100 ns of phase error with 1 ms packets in the same model.
 - Servo gear change at unlock: the integrator takes `I + P_old - P_new` with the unclamped proportional terms, so an unlock from a large error (a phase step of some microseconds) sets it to the opposite limit. In a fixed-point model of a 5 us phase step this delays the relock by 0.9 ms.
 - Servo before holdover: the last word, proportional term included, is held for `HOLDOVER_TICKS` (10 ms) after the reference is lost, which with the tracking gains is about 1 ppm per ns of the last phase error. The first update after holdover or after a late first measurement uses the gains for 24 ticks or more, which are far smaller.
+- Servo half-frame test: while unlocked the servo discards a measurement beyond half a frame of `period_i` as it stands when the measurement is compared, six cycles or more after it arrives, and not the period that the measurement carries. A word-clock glitch in between shrinks the bound and can cause a realignment that was not needed.
 - `fill_offset`, `fill_offset_minus`: after the network delay moves by ten frames the fill stays 7.25 samples over or 10.6 under its target, because the fill loop's trim is limited to `FILL_LIMIT` (at most 1.57 samples at 48 kHz) and the stream keeps its presentation time. Fill within +/-2 samples holds only while the network delay stays near the one at the stream's start.
 - The fill sample of a resampled stream (`FILL` and the fill loop's input) moves in steps of `PACKET_FRAMES`, because the timestamped index starts a packet and the commit index moves by whole packets. A `FILL_TARGET` between two steps is held only as the mean of the samples (the unit specification, Fill).
 - Mutants m15, m24, m39, m41 and m45 survive their tests and are not in CI. m24 is equivalent by reasoning but not proved, and m45 is left with one partition unproved by the equivalence checker.
