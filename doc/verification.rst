@@ -95,7 +95,7 @@ Tests
    * - ``ref_switch_200ppm``
      - change of reference from a talker at -100 ppm to a resampled stream whose talker runs at +100 ppm, committed at the moment that puts the first measurement of the new reference within ``LOCK_THRESHOLD``. The servo's runs are replayed from the ticks and measurements at its ports with both runs ended at ``ref_change_i``, and ``locked_o`` must rise within 20 cycles after the tick at which that good run reaches ``LOCK_COUNT``, never before. After lock every sample of the new reference leaves within +/-100 ns of its due time plus ``CODEC_LATENCY`` for 10 ms, and none is skipped or repeated
    * - ``glitch_period``
-     - three resampled 16-channel streams with one-frame packets, so that every word-clock edge reports three measurements while the resampler keeps the multiplier busy, and 24 glitches of the word clock 3 to 26 bit clocks after an edge. Every product job must carry the frame period of the period that its measurement carries, the U of every measurement (departure minus the overshoot time, due and ``CODEC_LATENCY``) must stay within 100 ns of the first, and ``RATIO`` of every stream, read every few microseconds, must stay within its spread over 3 ms before the glitches plus 5 ppm, where a product job that took the glitch's period moves it by hundreds of ppm. The fill loop is shifted out so that the ratio shows the timestamp loop alone
+     - three resampled 16-channel streams with one-frame packets, so that every word-clock edge reports three measurements while the resampler keeps the multiplier busy, and 24 glitches of the word clock 3 to 26 bit clocks after an edge. Every product job must carry the frame operand of the period that its measurement carries, the U of every measurement (departure minus the overshoot time, due and ``CODEC_LATENCY``) must stay within 100 ns of the first, and ``RATIO`` of every stream, read every few microseconds, must stay within its spread over 3 ms before the glitches plus 5 ppm, where a product job that took the glitch's period moves it by hundreds of ppm. The fill loop is shifted out so that the ratio shows the timestamp loop alone
    * - ``ref_switch_records``
      - a change of reference while both streams hold a record, with one-frame packets so that they always do. After the write of ``REF_SELECT`` neither the servo nor the rate estimator receives a measurement of either stream in its old role, both resume in their new roles within 5 ms, and every reference measurement of the new reference carries a zero overshoot
    * - ``stale_at_ring_depth``, ``gap_at_ring_depth``, ``overrun_first_frame``, ``fill_register``, ``runtime_commit``, ``lost_group_skip``, ``reset_edges``
@@ -204,21 +204,35 @@ The servo and rate estimator tests compare the recorded errors with the sampled 
 
 The estimator follows the theory. With a trim limit of 10 us the fill keeps all but 0.48 samples of the error. The reset limit of 2.56 ms holds 123 samples at 48 kHz, so the error is taken out at the fill loop's own time constant, and after 3,000 measurements 5.62 samples remain. The figures come from ``make test TEST=unit_rate_fill_plus10 SEED=1``, and ``unit_rate_fill_minus10`` gives the same with the opposite sign.
 
-The top-level loop tests give these results with seed 1, each measured by ``make test TEST=name SEED=1``. All but ``meas_count_plus1000`` fail the requirement and are listed in ``dv/tests/known_failures.txt``.
+The top-level loop tests give these results with seed 1, each measured by ``make test TEST=name SEED=1``. ``fill_offset`` and ``fill_offset_minus`` fail and are listed in ``dv/tests/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
 
    * - test
      - result
+   * - ``lock_time``, ``lock_time_minus``
+     - lock after 10.9 ms and 9.3 ms
    * - ``lock_time_1ms``, ``lock_time_1ms_minus``
-     - no lock within 40 ms. After the saturated slew the phase error swings by about +/-500 ns around zero, because with one measurement per 8 ticks the reset acquisition gains give g*Kp = 3.8.
+     - lock after 13.8 ms and 12.8 ms, with the servo's shifts scaled to one measurement per 8 ticks
+   * - ``departure``
+     - worst 5.4 ns from due plus ``CODEC_LATENCY`` over 20 ms after lock
+   * - ``fill_settle``
+     - ``FILL`` 47.79 to 47.84 and 47.21 to 47.28 for a target of 48, no slip
    * - ``fill_offset``
-     - ``FILL`` 7.2 samples over the target after the delay change and 7.25 samples over it 80 ms later. ``FILL`` is sampled in the frame in which floor(x) reaches a packet's first index, so it moves in steps of ``PACKET_FRAMES`` and the trim of at most 1.57 samples cannot move it.
+     - ``FILL`` 7.1 samples over the target after the delay change. 80 ms later ``RATIO`` still reaches its +1,000 ppm clamp, so the correction is under way, and ``FILL`` reads 65.0 to 66.0 only because the sampled fill moves in steps of ``PACKET_FRAMES``
    * - ``fill_offset_minus``
-     - ``FILL`` 10.8 samples under the target after the delay change and 10.6 under it 80 ms later
+     - ``FILL`` 10.8 samples under the target after the delay change and 10.0 to 11.0 under it 80 ms later, with ``RATIO`` at -997 ppm
    * - ``meas_count_plus1000``
-     - 3,123 measurements for 3,123 timestamps, 5 of them with an overshoot of one sample or more, none of two or more
+     - 3,123 measurements for 3,123 timestamps
+   * - ``ref_switch_200ppm``
+     - first measurement of the new reference 3.6 ns early, lock 22 ticks after the change of reference, at the tick at which the good run from the change reaches ``LOCK_COUNT``, and a worst departure of 4.5 ns over the 10 ms after lock
+   * - ``glitch_period``
+     - all 1,323 product jobs over the glitches carry their measurement's period, U of every measurement within 4.0 ns, ``RATIO`` within 2.6 ppm of its mean before the glitches against bounds of 6.9 ppm
+   * - ``ref_switch_records``
+     - no measurement of either stream in its old role after the write, 205 reference measurements of the new reference and 128 rate measurements of the old one within 5 ms
+
+Each loop figure test was also run once on seed 1, on the RTL before the last fixes of the time base, scheduler and rate estimator were merged, against a copy of the testbench with one planted fault, to show that it fails when its figure is missed. Acquisition gains written as ``KP_SHIFT`` 5 and ``KI_SHIFT`` 11 make ``lock_time`` lock after 27.4 ms, and it fails. The same gains pass ``lock_time_1ms``, because with one measurement per 8 ticks the servo scales them to 5 and 8, the gains the loop theory gives for 1 ms packets, while ``KP_SHIFT`` 8 and ``KI_SHIFT`` 14 make it fail. A ``CODEC_LATENCY`` written 150 ns above the value that the testbench expects fails ``departure``. A ``FILL_TARGET`` written 3 samples above fails ``fill_settle`` on its ``RATIO`` check only, because the sampled ``FILL`` moves in steps of ``PACKET_FRAMES`` and read 47.99 for the test's target of 48, so its ``FILL`` window does not see an offset of half a packet. ``ref_switch_200ppm`` fails on the servo RTL from before the lock runs were ended at a change of reference (lock two ticks after the change at the first good error, then 201 ns after lock), and ``glitch_period`` fails on the rate estimator RTL that took ``period_i`` when the measurement started (four product jobs with a glitch's period, ``RATIO`` at its clamp). ``unit_rate_period_held`` fails on a copy of the loop model that takes the nominal period for the product. The ``_minus`` variants share their code with the tests above and were not run with a fault.
 
 Time base
 ---------

@@ -73,10 +73,11 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 
 | figure | target | result | measured by |
 |---|---|---|---|
-| lock from a synthesizer 100 ppm off, acquisition gains, 125 us packets | within 20 ms | 12.5 ms (+100 ppm), 11.0 ms (-100 ppm) | `make test TEST=lock_time`, `TEST=lock_time_minus` |
-| lock as above with 1 ms packets | within 20 ms | no lock (missed, see the known issues) | `make test TEST=lock_time_1ms`, `TEST=lock_time_1ms_minus` |
-| reference departure after lock | within +/-100 ns of due time plus codec latency | worst 3.9 ns over 960 frames of 16 channels | `make test TEST=departure` |
-| buffer fill, talkers at +100 and -100 ppm | within +/-2 samples of target, no slips | 47.2 to 47.8 samples for a target of 48, no slip | `make test TEST=fill_settle` |
+| lock from a synthesizer 100 ppm off, acquisition gains, 125 us packets | within 20 ms | 10.9 ms (+100 ppm), 9.3 ms (-100 ppm) | `make test TEST=lock_time`, `TEST=lock_time_minus` |
+| lock as above with 1 ms packets | within 20 ms | 13.8 ms (+100 ppm), 12.8 ms (-100 ppm) | `make test TEST=lock_time_1ms`, `TEST=lock_time_1ms_minus` |
+| reference departure after lock | within +/-100 ns of due time plus codec latency | worst 5.4 ns | `make test TEST=departure` |
+| change of reference between talkers 200 ppm apart | lock only after a full good run on the new reference, then within +/-100 ns | lock 22 ticks after the change (3.2 ms after the commit), worst 4.5 ns after lock | `make test TEST=ref_switch_200ppm` |
+| buffer fill, talkers at +100 and -100 ppm | within +/-2 samples of target, no slips | 47.79 to 47.84 and 47.21 to 47.28 samples for a target of 48, no slip | `make test TEST=fill_settle` |
 | THD+N, 997 Hz at -1 dBFS, ratio 1 +/- 200 ppm | -100 dB or better | -118.4 dB | `make test TEST=unit_resampler_thd_minus200`, `TEST=unit_resampler_thd_plus200` |
 | worst image, tones 1 to 20 kHz, ratio 1 +/- 200 ppm | -75 dB or below | -99.4 dB (20 kHz tone) | `make test TEST=unit_resampler_images_minus200`, `TEST=unit_resampler_images_plus200` |
 | jitter-buffer port, busy cycles a word-clock period at full load | mean at most 4,224 | mean 3,152, worst period 3,664 | `make test TEST=full_load` |
@@ -98,8 +99,7 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
 - Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 2,174 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,281 against 6,000).
-- `lock_time_1ms`, `lock_time_1ms_minus`, `unit_servo_lock_time_1ms`: with 1 ms packets and the reset acquisition gains the loop gain is too high (one measurement per eight ticks), the phase error swings by about +/-500 ns and no lock comes within 20 ms. Lock is now qualified over elapsed ticks, which the 1 ms case needed but which does not settle the loop; the best figure is still no lock within the tests' 40 ms wait.
-- `fill_offset`, `fill_offset_minus`: after the network delay moves by ten frames the fill stays 7.25 samples over or 10.6 under its target, because the fill loop's trim is limited to `FILL_LIMIT` (at most 1.57 samples at 48 kHz) and the stream keeps its presentation time. Fill within +/-2 samples holds only while the network delay stays near the one at the stream's start.
+- `fill_offset`, `fill_offset_minus`: 80 ms after the network delay moves by ten frames the ratio still sits at its clamp, which bounds the speed of the correction (ten samples at 48 kHz take at least 217 ms with the talker 40 ppm fast), so the tests' check point comes too early. Even later the sampled `FILL` lies up to half a packet from its mean, because it moves in steps of `PACKET_FRAMES`, so single reads stay outside +/-2 samples with 6-frame packets.
 - The fill sample of a resampled stream (`FILL` and the fill loop's input) moves in steps of `PACKET_FRAMES`, because the timestamped index starts a packet and the commit index moves by whole packets. A `FILL_TARGET` between two steps is held only as the mean of the samples (the unit specification, Fill).
 - Mutants m15, m24, m39, m41 and m45 survive their tests and are not in CI. m24 is equivalent by reasoning but not proved, and m45 is left with one partition unproved by the equivalence checker.
 - `make coverage` is not in CI: the whole list under Verilator needs 40 minutes to two hours of CPU time, mainly because the top-level testbench simulates only 55 to 160 us a second there. The coverage figures above were measured in batches on the RTL before the area work and the fault fixes, not on this release's RTL, and the tests listed as known failures are not excused by the coverage runner.
