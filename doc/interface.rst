@@ -270,11 +270,11 @@ Global registers
    * - 0x040
      - ``SERVO_ACQ``
      - RW
-     - [4:0] ``KP_SHIFT``, [12:8] ``KI_SHIFT``, acquisition gains
+     - [4:0] ``KP_SHIFT``, [12:8] ``KI_SHIFT``, acquisition gains for one measurement per 125 us tick, which the servo scales to longer packet intervals
    * - 0x044
      - ``SERVO_TRK``
      - RW
-     - [4:0] ``KP_SHIFT``, [12:8] ``KI_SHIFT``, tracking gains
+     - [4:0] ``KP_SHIFT``, [12:8] ``KI_SHIFT``, tracking gains, scaled in the same way
    * - 0x048
      - ``LOCK_THRESHOLD``
      - RW
@@ -310,7 +310,7 @@ Global registers
    * - 0x068
      - ``FILL_LIMIT``
      - RW
-     - trim limit, 2^-16 ns
+     - trim limit, 2^-8 ns
    * - 0x070
      - ``SERVO_FREQ``
      - RO
@@ -346,7 +346,7 @@ Registers reset to zero except these:
    * - ``FILL_SHIFTS``
      - ``KP_SHIFT`` 0, ``KI_SHIFT`` -2 (0x3E, a left shift)
    * - ``FILL_LIMIT``
-     - 655,360,000 (10 us)
+     - 655,360,000 (2.56 ms)
 
 Stream registers
 ~~~~~~~~~~~~~~~~

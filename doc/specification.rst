@@ -98,37 +98,37 @@ Per-stream state that moves into a register array is read at the start of a visi
      - 7,959
      - One shadow and one active copy of each stream field, and one work copy for the commit in place of the four snapshots. The commit check runs in 12-cycle turns on one accumulator and one comparator pair. The twelve event counters sit in one array with one shared saturating incrementer and a pending flag per counter. Reads are selected from the captured address in the access phase with no read data register. Every byte lane, counter and configuration copy is written through its own clock gate instead of a load multiplexer per bit.
      - 4,000
-     - 3,182
+     - 3,199
    * - ingress, with the beat FIFO and timestamp store
      - 8,101
      - One copy of the base, ring depth and channel count for the packet in progress, the rest read from the active configuration. The per-stream index state is written only from the packet's write index and header, with no incrementer or comparator per stream, and every timestamp push goes through the store's RAM. Each beat FIFO entry is written through a clock gate. Gating the gap records as well saves about 500 cells more, but then left the core clock 21 ps short in one build, so they keep their multiplexers.
      - 5,600
-     - 5,743
+     - 5,695
    * - scheduler
      - 9,873
      - The fill and the look-ahead come from the shared frame preparation and duplicate registers are gone, but the one time-shared playout datapath was not built: the four playout controllers remain, with 397 registers each. The fill, the wider overshoot of the measurement records, the latched partition and the checks of edge and period were added.
      - 6,000
-     - 10,130
+     - 10,281
    * - codec ports, four
      - 7,720
      - The frame and slot decode moves into the framer. Only the enable crosses into the bit-clock domain through a synchronizer, and rate and channel count are taken at the period start that enables the port. A slot's sample is sent straight from the FIFO head, each FIFO side registers only its Gray pointer, and each FIFO entry is written through a clock gate.
      - 6,000
-     - 3,906
+     - 3,903
    * - rate estimator
      - 6,218
-     - Three measurement slots instead of four, U and O kept modulo 2^48, the frame period taken when a measurement starts, and every width cut to what the loop arithmetic needs. The loop state of the four streams (828 flops) is not behind clock gates.
+     - Three measurement slots instead of four, U and O kept modulo 2^48, the frame period kept with each measurement, and every width cut to what the loop arithmetic needs. The loop state of each stream is written through seven clock gates.
      - 4,400
-     - 5,364
+     - 4,096
    * - resampler
      - 3,424
      - unchanged
      - 3,450
-     - 3,330
+     - 3,325
    * - servo
      - 2,181
      - Lock qualified over elapsed ticks, and the adder and comparator selects registered with a carry-select adder for timing.
      - 2,300
-     - 2,278
+     - 2,345
    * - time base
      - 2,104
      - The tick grid kept modulo 2^36 units, the upper halves of local time compared as they arrive, and no copy of the latency or of the step window.
@@ -138,19 +138,19 @@ Per-stream state that moves into a register array is read at the start of a visi
      - 44
      - takes the shared frame and slot decode
      - 150
-     - 58
+     - 60
    * - top level
      - 2,962
      - follows from the registers that leave each unit
      - 2,300
-     - 3,546
+     - 3,660
    * - total
      - 50,583
      -
      - 36,100
-     - 39,247
+     - 38,274
 
-The figures after the changes come from one ``make synth`` of the whole block, and the synthesis optimizes across units, so a unit's figure can move by a few percent from build to build. The block is under 40,000 cells, with 184 integrated clock gates, but the plan's total of 36,100 is missed by 3,147, mainly in the scheduler, whose time-shared playout was not built, and in the rate estimator. The core clock keeps 79 ps of slack in synthesis and 12 ps in the layout estimate.
+The figures after the changes come from one ``make synth`` of the whole block, and the synthesis optimizes across units, so a unit's figure can move by a few percent from build to build. The block is under 40,000 cells, with 212 integrated clock gates, but the plan's total of 36,100 is missed by 2,174, mainly in the scheduler, whose time-shared playout was not built. The core clock keeps 48 ps of slack in synthesis and 6 ps in the layout estimate.
 
 The unit figures before the plan add up to 50,586, three more than the report's total, because the report counts some cells twice at unit boundaries.
 
@@ -474,7 +474,7 @@ The queue is popped at most once per frame, so timestamps one frame apart or clo
 
 A record keeps the role that its stream had when the record was made. When its measurement is finished, it goes to ``ref_meas_o`` only if it was made by the reference and its stream is still ``global_ctl_i.ref_select``, and to ``rate_meas_o`` only if it was made by a resampled stream that is still not selected. A record made before a change of ``ref_select`` and finished after it is therefore dropped, and no event or counter records the drop. Both streams concerned pop their heads unused until they take their new roles, so after a change each stream's measurements resume with its first record in the new role.
 
-A report gives a measurement, and an aligning frame a verdict, only if a word-clock edge was timestamped fewer than 256 core cycles before the report and ``period_i`` lies within 1/256 of the nominal 20,833.33 ns (1,365,333,333 in units of 2^-16 ns). A report that follows its edge by more, such as a start at the wrap of the bit count, or a period ended by a moved edge, drops the record, so a single odd period leaves the loops alone and a lasting shift reaches them from the next period on.
+A report gives a measurement, and an aligning frame a verdict, only if a word-clock edge was timestamped fewer than 256 core cycles before the report and ``period_i`` lies within 1/256 of the nominal 20,833.33 ns (1,365,333,333 in units of 2^-16 ns). A report that follows its edge by more, such as a start at the wrap of the bit count, or a period ended by a moved edge, drops the record, so a single odd period leaves the loops alone and a lasting shift reaches them from the next period on. The measurement carries in ``period`` the word-clock period that ended at its report's edge, which its departure uses.
 
 Fill
 ~~~~
@@ -598,18 +598,18 @@ Media clock servo
 
 All values are two's complement. The servo keeps the integrator I and the output Y, both in units of 2^-32 and bounded by L = ``FREQ_LIMIT``, the saturation flags of the last update, a fresh measurement with its error E, the length in ticks of the good or bad run, the count of ticks without a measurement and the lock and holdover states.
 
-A measurement gives ``E = sat32(departure - due - (CODEC_LATENCY << 16))``, where the difference is taken modulo 2^64 and read as signed before it is saturated to 32 bits. E is in units of 2^-16 ns, so it saturates at about +/-32.8 us. A positive E means the sample left late. A newer measurement replaces one that no tick has used. While the servo is unlocked, a measurement whose magnitude exceeds half a frame period (``period_i`` shifted right by one plus log2 of the reference's frames per group) is discarded and pulses ``realign_o``.
+A measurement gives ``E = sat32(departure - due - (CODEC_LATENCY << 16))``, where the difference is taken modulo 2^64 and read as signed before it is saturated to 32 bits. E is in units of 2^-16 ns, so it saturates at about +/-32.8 us. A positive E means the sample left late. A newer measurement replaces one that no tick has used. While the servo is unlocked, a measurement whose magnitude exceeds half a frame period (``period_i`` shifted right by one plus log2 of the reference's frames per group) is discarded, ends both lock runs and pulses ``realign_o``.
 
 At each tick, in this order:
 
-#. A step since the previous tick discards the fresh measurement, clears the lock and the counters and leaves Y as it is.
-#. A fresh measurement updates the loop with the gains in force (acquisition while unlocked, tracking while locked): ``P = E >>> KP_SHIFT``, ``D = E >>> KI_SHIFT``. D is set to zero when it would push further in the direction in which the last output saturated. ``I = clamp(I + D, -L, L)``, and ``Y = clamp(I + P, -L, L)``, with the saturation flags set when the clamp acts. The magnitude of E then counts as good when it is at most ``LOCK_THRESHOLD`` and as bad when it exceeds ``UNLOCK_THRESHOLD``. A good error starts a good run of one tick, or extends the good run in progress by one, and clears the bad run. A bad error does the same for the bad run, and an error between the two ends both runs. When the good run has reached ``LOCK_COUNT`` ticks at a good error, the servo locks, and when the bad run has reached ``LOCK_COUNT`` ticks at a bad error, it unlocks. At a change of lock the integrator takes ``I + P_old - P_new`` (clamped), where the two P are E shifted by the old and new ``KP_SHIFT``, so the next output continues without a step. The tick count without a measurement and holdover are cleared.
-#. A tick without a fresh measurement extends the run in progress, good or bad, by one tick, and counts as a tick without a measurement. When that count reaches ``HOLDOVER_TICKS`` the servo enters holdover, drops the lock and sets ``Y = clamp(I, -L, L)``.
+#. A step since the previous tick discards the fresh measurement, clears the lock, ends both runs and leaves Y as it is.
+#. A fresh measurement updates the loop with the gains in force (acquisition while unlocked, tracking while locked), scaled to the measurement interval. N is one more than the count of ticks without a measurement, which is the number of ticks since the previous update, and n is log2 of N rounded at 1.5 times each power of two: 0 for N = 1, 1 for N = 2, 2 for N = 3 to 5, 3 for N = 6 to 11, 4 for N = 12 to 23 and 5 for N of 24 or more. The shifts used are ``kp = max(KP_SHIFT, n + 1)`` and ``ki = max(KI_SHIFT - n, n + 2)``, so with one measurement per tick they are the registers' own. ``P = E >>> kp``, ``D = E >>> ki``. D is set to zero when it would push further in the direction in which the last output saturated, and also when it would push further in the direction in which ``I + P`` lies beyond the limit, with I before this update (``I + P > L`` and D positive, or ``I + P < -L`` and D negative). ``I = clamp(I + D, -L, L)``, and ``Y = clamp(I + P, -L, L)``, with the saturation flags set when the clamp acts. The magnitude of E then counts as good when it is at most ``LOCK_THRESHOLD`` and as bad when it exceeds ``UNLOCK_THRESHOLD``. A good error starts a good run of one tick, or extends the good run in progress by one, and clears the bad run. A bad error does the same for the bad run, and an error between the two ends both runs. When the good run has reached ``LOCK_COUNT`` ticks at a good error, the servo locks, and when the bad run has reached ``LOCK_COUNT`` ticks at a bad error, it unlocks. At a change of lock the integrator takes ``I + P_old - P_new`` (clamped), where the two P are E shifted by the kp of the old and the new gains with the same n, so the next output continues without a step. The tick count without a measurement and holdover are cleared.
+#. A tick without a fresh measurement extends the run in progress, good or bad, by one tick, and counts as a tick without a measurement. When that count reaches ``HOLDOVER_TICKS`` the servo enters holdover, drops the lock, ends both runs and sets ``Y = clamp(I, -L, L)``.
 #. ``freq_o`` takes Y and ``freq_valid_o`` pulses.
 
 Lock is thus qualified over elapsed time. A run of ``LOCK_COUNT`` ticks spans ``LOCK_COUNT`` x 125 us whatever the packet interval, and it contains at least one measurement because it starts with one. With one measurement per tick (125 us packets) it is ``LOCK_COUNT`` good errors in a row. With 1 ms packets and the default ``LOCK_COUNT`` of 16 the servo locks at the third good error in a row.
 
-While the global enable is low the servo holds I, Y and the counts at zero, stays unlocked and issues no words. ``ref_change_i`` drops the lock and keeps I. ``lock_change_o`` pulses on every change of ``locked_o``, and ``phase_error_o`` is the last E.
+While the global enable is low the servo holds I, Y and the counts at zero, stays unlocked and issues no words. ``ref_change_i`` drops the lock, ends both runs and keeps I. A lock after a step, holdover, a realignment or a change of reference therefore needs a full good run on the new timing. ``lock_change_o`` pulses on every change of ``locked_o``, and ``phase_error_o`` is the last E.
 
 Rate estimator
 --------------
@@ -625,10 +625,10 @@ Rate estimator
      - in
      - control structs
      - codec latency, fill targets, gains, thresholds and limits
-   * - ``step_i``, ``period_i``
+   * - ``step_i``
      - in
      - from the time base
-     - time step, measured word-clock period
+     - time step
    * - ``rate_meas_valid_i``, ``rate_meas_i``
      - in
      - ``bmcr_meas_t``
@@ -650,18 +650,22 @@ Rate estimator
      - per stream
      - status
 
-One datapath serves the four streams in turn. Each stream has a ratio integrator R, an offset O of 48 bits, the trim theta and its fill integrator T, counters of good and bad errors, a lock state and a flag that marks its next measurement as the first. A stream that is not playing as a resampled stream, including the reference, holds ``ratio_o`` at one, R, O, theta and T at zero, the counts at zero and the first flag set. A step sets the first flag of every stream.
+One datapath serves the four streams in turn. Each stream has a ratio integrator R, an offset O of 48 bits, the trim theta and its fill integrator T (both signed 32 bits in units of 2^-8 ns), counters of good and bad errors, a lock state and a flag that marks its next measurement as the first. A stream that is not playing as a resampled stream, including the reference, holds ``ratio_o`` at one, R, O, theta and T at zero, the counts at zero and the first flag set. A step sets the first flag of every stream.
 
 A measurement of stream s is handled as follows:
 
-#. The overshoot is turned into time with both of its integer bits, so any overshoot below four samples is converted, although the scheduler sends none of two samples or more. It takes one product job and, for two samples or more, one addition: ``a = overshoot[33:10]`` and ``b = frame_period >> 9``, where the frame period is ``period_i`` shifted right by log2 of the stream's frames per group, and ``ov = (A * b) >> 13`` in 2^-16 ns, with A the 24 bits of a read as unsigned. The multiplier reads a as signed, so when ``overshoot[33]`` is set the estimator adds ``b << 11`` to ``(a * b) >>> 13``, which gives the same ov. ``period_i`` and the stream's rate are taken when the estimator starts the measurement, which is less than 300 cycles after it arrived and so after the same word-clock edge. For a frame period below 2^31 (a word clock above 30.5 kHz) ov lies below the exact product of overshoot and frame period by less than 1,537 units (24 ps) for overshoots below two samples and by less than 2,561 units (40 ps) below four.
+#. The overshoot is turned into time with both of its integer bits, so any overshoot below four samples is converted, although the scheduler sends none of two samples or more. It takes one product job and, for two samples or more, one addition: ``a = overshoot[33:10]`` and ``b = frame_period >> 9``, where the frame period is the measurement's ``period`` shifted right by log2 of the stream's frames per group, and ``ov = (A * b) >> 13`` in 2^-16 ns, with A the 24 bits of a read as unsigned. The multiplier reads a as signed, so when ``overshoot[33]`` is set the estimator adds ``b << 11`` to ``(a * b) >>> 13``, which gives the same ov. The period comes with the measurement and the stream's rate is taken in the cycle in which the measurement arrives, and both are kept with it, so the product uses the period of the edge that the report belongs to, even when another edge is timestamped between the report and the start of the measurement. For a frame period below 2^31 (a word clock above 30.5 kHz) ov lies below the exact product of overshoot and frame period by less than 1,537 units (24 ps) for overshoots below two samples and by less than 2,561 units (40 ps) below four.
 #. ``U = departure - ov - due - (CODEC_LATENCY << 16)`` modulo 2^48, read as signed. Due times are extended against local time within 2^31 ns, late packets are dropped and a ring holds far less than a second of audio, so U keeps its true value for any codec latency below one second.
 #. If the first flag is set, ``O = U``, theta and T are zero, R stays zero and the flag is cleared. The stream starts at equilibrium and its ratio stays one. O holds the difference between the natural fill and the fill target, which can be far larger than the trim range.
-#. Otherwise ``E = sat32(U - O - theta)``, the difference taken modulo 2^48 and read as signed. ``P = E >>> RATE_KP_SHIFT`` and ``D = E >>> RATE_KI_SHIFT`` update R and the ratio offset exactly as the servo updates I and Y, with the fixed limit of 4,294,967 (1,000 ppm), and ``ratio = 2^32 + offset``. The fill error is ``F = fill - (FILL_TARGET << 16)`` in samples with 16 fraction bits, where fill is exactly the measurement's own ``fill`` field, never ``status_i``. With ``sh(v, k)`` an arithmetic right shift by k for k of zero or more, and a left shift by -k saturated to 32 bits otherwise, ``T = clamp(T + sh(F, FILL_KI_SHIFT), -M, M)`` and ``theta = clamp(-(T + sh(F, FILL_KP_SHIFT)), -M, M)`` with M = ``FILL_LIMIT``. Lock follows the servo with the same thresholds and ``LOCK_COUNT``, but the runs are counted in measurements of the stream, since the estimator has no tick. Its timestamp loop settles over tens of milliseconds at any packet interval, so a count of measurements never sets its lock time.
+#. Otherwise ``E = sat32(U - O - (theta << 8))``, the difference taken modulo 2^48 and read as signed. ``P = E >>> RATE_KP_SHIFT`` and ``D = E >>> RATE_KI_SHIFT``, with the shifts of the register whatever the packet interval. D is set to zero when it would push further in the direction in which the stream's last ratio offset saturated. ``R = clamp(R + D, -L, L)`` and the ratio offset is ``clamp(R + P, -L, L)``, with the fixed limit L of 4,294,967 (1,000 ppm) and the saturation flags set when the clamp acts, and ``ratio = 2^32 + offset``. The servo's scaling of its shifts to the measurement interval and its hold of D while ``I + P`` lies beyond the limit do not apply here. The fill error is ``F = fill - (FILL_TARGET << 16)`` in samples with 16 fraction bits, where fill is exactly the measurement's own ``fill`` field, never ``status_i``. With ``sh(v, k)`` an arithmetic right shift by k for k of zero or more, and a left shift by -k saturated to 32 bits otherwise, ``W = sh(F, FILL_KI_SHIFT + 8)``, ``T = clamp(T + W, -M, M)`` and ``theta = clamp(-(T + sh(F, FILL_KP_SHIFT + 8)), -M, M)`` with M = ``FILL_LIMIT``. W is taken as zero when it is positive and the stream's saturation flag of the upper ratio limit is set, or negative and the flag of the lower limit is set, with the flags as the stream's previous update left them (the flags of the anti-windup of R). Lock follows the servo with the same thresholds and ``LOCK_COUNT``, but the runs are counted in measurements of the stream, since the estimator has no tick. Its timestamp loop settles over tens of milliseconds at any packet interval, so a count of measurements never sets its lock time.
 
 So a sample that leaves late raises the ratio and the stream reads faster, and a ring that holds more than its target lowers theta, which does the same.
 
+The fill loop holds the ring at its target by giving up the presentation-time alignment of the stream. Its trim moves the time at which each index leaves by up to ``FILL_LIMIT``, at most 8.39 ms and 2.56 ms at reset (123 samples at 48 kHz). A change of the network delay within that range is taken out of the fill, and the stream's samples then leave early or late against their presentation times by the change. Beyond it, theta stays at the limit and the fill keeps the rest. The trim acts through the timestamp loop, so the ratio clamp bounds the speed of the correction. A fill error of N samples needs at least ``N / (1,000 ppm - d)`` frames, where d is the talker's offset against the word clock in the direction of the correction. Ten samples at 48 kHz with a talker 40 ppm fast take at least 217 ms, whatever the fill gains. W is held while the ratio is clamped in its direction, because T would otherwise wind up over the slew and overshoot the target by as much again.
+
 The fill loop therefore sees one definition of fill, the one of section Scheduler, Fill: the commit index minus the read position in samples with 16 fraction bits, signed 32 bits, sampled in the frame that records the measurement and carried in the record as ``bmcr_meas_t.fill``. The stream's ``FILL`` register shows the same sample.
+
+The loop state of each stream is written through clock gates (``bmcr_clock_gate``, section Wrappers) instead of a hold multiplexer per bit, one gate for each group that is written in the same cycle: the low and the high part of O, T, theta, R, the commit group (ratio offset, saturation flags, counts and lock) and ``phase_error_o``. The gates of R and of the commit group are also open while the stream is not resampled, which clears them. The enables are formed from flops and settle within half a cycle. The first flag, the deferred step and ``lock_change_o`` keep their multiplexers.
 
 The estimator holds three measurements, one per resampled stream, and finishes each within 300 cycles, waits for the product job and the other streams included. It therefore takes every measurement as long as no stream sends its next one within 300 cycles of the last. The scheduler holds one record per stream and group and sends it on the group's report, so a stream sends at most one measurement per word-clock period (8,000 cycles). With 1-frame packets at 192 kHz a stream has four timestamps per word-clock period, and the scheduler records them one per group, so the rate loop sees at most one measurement per stream and word-clock period (48 kHz) whatever the packet size, and none is dropped as long as the timestamps do not come faster than that on average. The servo takes a measurement within 8 cycles, and ticks are at least 16 cycles apart.
 

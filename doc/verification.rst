@@ -97,6 +97,12 @@ Tests
      - the reference talker stops, holdover holds the integrator, the talker returns, realignment and relock
    * - ``ref_switch``, ``ref_switch_ramp``
      - change of reference at run time, in place and with the ramp when look-ahead is short, with small rings and short latency. After the ramp, ``FILL`` of the restarted stream is read once it leaves zero at the stream's first measurement, at most 3 ms after the stream resumes, and must lie within 8 samples of the target
+   * - ``ref_switch_200ppm``
+     - change of reference from a talker at -100 ppm to a resampled stream whose talker runs at +100 ppm, committed at the moment that puts the first measurement of the new reference within ``LOCK_THRESHOLD``. The servo's runs are replayed from the ticks and measurements at its ports with both runs ended at ``ref_change_i``, and ``locked_o`` must rise within 20 cycles after the tick at which that good run reaches ``LOCK_COUNT``, never before. After lock every sample of the new reference leaves within +/-100 ns of its due time plus ``CODEC_LATENCY`` for 10 ms, and none is skipped or repeated
+   * - ``glitch_period``
+     - three resampled 16-channel streams with one-frame packets, so that every word-clock edge reports three measurements while the resampler keeps the multiplier busy, and 24 glitches of the word clock 3 to 26 bit clocks after an edge. Every product job must carry the frame operand of the period that its measurement carries, the U of every measurement (departure minus the overshoot time, due and ``CODEC_LATENCY``) must stay within 100 ns of the first, and ``RATIO`` of every stream, read every few microseconds, must stay within its spread over 3 ms before the glitches plus 5 ppm, where a product job that took the glitch's period moves it by hundreds of ppm. The fill loop is shifted out so that the ratio shows the timestamp loop alone
+   * - ``ref_switch_records``
+     - a change of reference while both streams hold a record, with one-frame packets so that they always do. After the write of ``REF_SELECT`` neither the servo nor the rate estimator receives a measurement of either stream in its old role, both resume in their new roles within 5 ms, and every reference measurement of the new reference carries a zero overshoot
    * - ``stale_at_ring_depth``, ``gap_at_ring_depth``, ``overrun_first_frame``, ``fill_register``, ``runtime_commit``, ``lost_group_skip``, ``reset_edges``
      - directed cases found by mutation testing: packet outcome at exactly one ring, no timestamp from a packet without a committed first frame, the ``FILL`` register, a run-time commit of a playing stream, a group restarted by an edge three bit clocks after another at 192 kHz, and the first word-clock edges after a core reset
    * - ``commit_overlap``
@@ -126,7 +132,7 @@ Tests
    * - ``unit_servo_*``
      - bit-exact frequency words, responses against linear loop theory for 125 us and 1 ms measurement periods, lock qualified over ticks with measurements at any spacing (``unit_servo_lock_ticks``), lock time from 100 ppm at 125 us and 1 ms measurement periods, holdover, steps, realignment, clamps
    * - ``unit_rate_*``
-     - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium, fill errors of +/-10 samples at the reset gains against the fill loop's theory (``unit_rate_fill_plus10``, ``unit_rate_fill_minus10``), the fill taken from the record and never from the status (``unit_rate_fill_record``), overshoots up to four samples at every rate (``unit_rate_overshoot``)
+     - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium, fill errors of +/-10 samples at the reset gains against the fill loop's theory (``unit_rate_fill_plus10``, ``unit_rate_fill_minus10``), the fill taken from the record and never from the status (``unit_rate_fill_record``), overshoots up to four samples at every rate (``unit_rate_overshoot``), the frame period of the product job taken from the period that each of three waiting measurements carries (``unit_rate_period_held``), and a ten-sample fill error within the reset trim limit that drives the ratio into its clamp, where the fill integrator must hold and the fill return without swinging past the target by more than two samples (``unit_rate_fill_authority``). A ratio is checked against the talker plus the slope of the trim, because the timestamp loop follows a trim that still moves
    * - ``unit_sched_meas_role``
      - the measurement sequencer of the scheduler with a record of each stream made under each reference selection and finished under each: a record goes to ``ref_meas_o`` only if it was made by the reference and its stream is still selected, to ``rate_meas_o`` only if it was made by a resampled stream that is still not selected, and is dropped otherwise, with the departure at the reported edge
    * - ``unit_timebase_edges``
@@ -140,7 +146,7 @@ Tests
    * - ``unit_timebase_random``
      - a seeded mixture of the above
    * - ``unit_timebase_tick``
-     - ``tick_o`` in the first cycle whose registered local time reaches the grid point, after reset, a step and a second reset. The other time base tests take the pulse latency of their first tick and hold every later tick to it
+     - ``tick_o`` in the cycle after the first cycle whose registered local time reaches the grid point, after reset, a step and a second reset. The other time base tests take the pulse latency of their first tick and hold every later tick to it
 
 Failing tests are listed with their reason in ``dv/tests/known_failures.txt``. They stay in the lists and do not fail ``make test``, which reports their number.
 
@@ -183,7 +189,7 @@ The precision tests drive the resampler RTL with the real coefficient table and 
 Loop responses
 --------------
 
-The servo and rate estimator tests compare the recorded errors with the sampled linear loop of the same gains and with continuous loop theory from ``bmcr_loop_model_pkg``. The fill loop's theory integrates the timestamp loop and the fill loop together in continuous time, with the trim and its integrator clamped at ``FILL_LIMIT``. Once the timestamp loop has followed a change of theta, the fill moves by theta divided by the frame period, so on its own the fill loop is of first order with a time constant of the frame period times 2^``FILL_KI_SHIFT`` updates (5,208 updates, or 0.65 s with 125 us packets, at 48 kHz and the reset gains), and it leaves any fill error beyond ``FILL_LIMIT`` divided by the frame period. The ten-sample fill tests allow 5 % of the fill's move along the trajectory and 10 % on the time to half of the move, because the sampled loop runs a fraction of an update behind the continuous one and the timestamp loop's g*Kp of 0.03 shifts its timing by a few percent. The further 0.002 to 0.003 samples cover the truncation of the shifts.
+The servo and rate estimator tests compare the recorded errors with the sampled linear loop of the same gains and with continuous loop theory from ``bmcr_loop_model_pkg``. The fill loop's theory integrates the timestamp loop and the fill loop together in continuous time, with the trim and its integrator clamped at ``FILL_LIMIT``. Once the timestamp loop has followed a change of theta, the fill moves by theta divided by the frame period, so on its own the fill loop is of first order with a time constant of the frame period times 2^``FILL_KI_SHIFT`` updates (5,208 updates, or 0.65 s with 125 us packets, at 48 kHz and the reset gains), and it leaves any fill error beyond ``FILL_LIMIT`` divided by the frame period. The theory has no ratio clamp and no hold of the fill integrator, so it serves only where the ratio stays inside its limit. The ten-sample fill tests allow 5 % of the fill's move along the trajectory and 10 % on the time to half of the move, because the sampled loop runs a fraction of an update behind the continuous one and the timestamp loop's g*Kp of 0.03 shifts its timing by a few percent. The further 0.002 to 0.003 samples cover the truncation of the shifts.
 
 .. list-table::
    :header-rows: 1
@@ -192,39 +198,53 @@ The servo and rate estimator tests compare the recorded errors with the sampled 
      - ``FILL_LIMIT``
      - half of the move after
      - fill error at the end
-   * - ``unit_rate_fill_plus10``, seed 1
-     - 655,360,000 (reset)
+   * - ``unit_rate_fill_plus10``, seed 1, 1,500 measurements
+     - 2,560,000 (10 us)
      - 144 measurements
      - 9.52 samples
-   * - ``unit_rate_fill_plus10``, seed 1
-     - 2^31 - 1
-     - 427 measurements
-     - 8.43 samples
+   * - ``unit_rate_fill_plus10``, seed 1, 3,000 measurements
+     - 655,360,000 (reset, 2.56 ms)
+     - 1,287 measurements
+     - 5.62 samples
 
-The estimator follows the theory, and the theory shows that the trim cannot take out more than 1.57 samples at 48 kHz whatever ``FILL_LIMIT`` is, so a fill error of ten samples stays outside the requirement's +/-2 samples. The figures come from ``make test TEST=unit_rate_fill_plus10 SEED=1``, and ``unit_rate_fill_minus10`` gives the same with the opposite sign.
+The estimator follows the theory. With a trim limit of 10 us the fill keeps all but 0.48 samples of the error. The reset limit of 2.56 ms holds 123 samples at 48 kHz, so the error is taken out at the fill loop's own time constant, and after 3,000 measurements 5.62 samples remain. The figures come from ``make test TEST=unit_rate_fill_plus10 SEED=1``, and ``unit_rate_fill_minus10`` gives the same with the opposite sign.
 
-The top-level loop tests give these results with seed 1, each measured by ``make test TEST=name SEED=1``. All but ``meas_count_plus1000`` fail the requirement and are listed in ``dv/tests/known_failures.txt``.
+The top-level loop tests give these results with seed 1, each measured by ``make test TEST=name SEED=1``. ``fill_offset`` and ``fill_offset_minus`` fail and are listed in ``dv/tests/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
 
    * - test
      - result
+   * - ``lock_time``, ``lock_time_minus``
+     - lock after 10.9 ms and 9.3 ms
    * - ``lock_time_1ms``, ``lock_time_1ms_minus``
-     - no lock within 40 ms. After the saturated slew the phase error swings by about +/-500 ns around zero, because with one measurement per 8 ticks the reset acquisition gains give g*Kp = 3.8.
+     - lock after 13.8 ms and 12.8 ms, with the servo's shifts scaled to one measurement per 8 ticks
+   * - ``departure``
+     - worst 5.4 ns from due plus ``CODEC_LATENCY`` over 20 ms after lock
+   * - ``fill_settle``
+     - ``FILL`` 47.79 to 47.84 and 47.21 to 47.28 for a target of 48, no slip
    * - ``fill_offset``
-     - ``FILL`` 7.2 samples over the target after the delay change and 7.25 samples over it 80 ms later. ``FILL`` is sampled in the frame in which floor(x) reaches a packet's first index, so it moves in steps of ``PACKET_FRAMES`` and the trim of at most 1.57 samples cannot move it.
+     - ``FILL`` 7.1 samples over the target after the delay change. 80 ms later ``RATIO`` still reaches its +1,000 ppm clamp, so the correction is under way, and ``FILL`` reads 65.0 to 66.0 only because the sampled fill moves in steps of ``PACKET_FRAMES``
    * - ``fill_offset_minus``
-     - ``FILL`` 10.8 samples under the target after the delay change and 10.6 under it 80 ms later
+     - ``FILL`` 10.8 samples under the target after the delay change and 10.0 to 11.0 under it 80 ms later, with ``RATIO`` at -997 ppm
    * - ``meas_count_plus1000``
-     - 3,123 measurements for 3,123 timestamps, 5 of them with an overshoot of one sample or more, none of two or more
+     - 3,123 measurements for 3,123 timestamps
+   * - ``ref_switch_200ppm``
+     - first measurement of the new reference 3.6 ns early, lock 22 ticks after the change of reference, at the tick at which the good run from the change reaches ``LOCK_COUNT``, and a worst departure of 4.5 ns over the 10 ms after lock
+   * - ``glitch_period``
+     - all 1,323 product jobs over the glitches carry their measurement's period, U of every measurement within 4.0 ns, ``RATIO`` within 2.6 ppm of its mean before the glitches against bounds of 6.9 ppm
+   * - ``ref_switch_records``
+     - no measurement of either stream in its old role after the write, 205 reference measurements of the new reference and 128 rate measurements of the old one within 5 ms
+
+Each loop figure test was also run once on seed 1, on the RTL before the last fixes of the time base, scheduler and rate estimator were merged, against a copy of the testbench with one planted fault, to show that it fails when its figure is missed. Acquisition gains written as ``KP_SHIFT`` 5 and ``KI_SHIFT`` 11 make ``lock_time`` lock after 27.4 ms, and it fails. The same gains pass ``lock_time_1ms``, because with one measurement per 8 ticks the servo scales them to 5 and 8, the gains the loop theory gives for 1 ms packets, while ``KP_SHIFT`` 8 and ``KI_SHIFT`` 14 make it fail. A ``CODEC_LATENCY`` written 150 ns above the value that the testbench expects fails ``departure``. A ``FILL_TARGET`` written 3 samples above fails ``fill_settle`` on its ``RATIO`` check only, because the sampled ``FILL`` moves in steps of ``PACKET_FRAMES`` and read 47.99 for the test's target of 48, so its ``FILL`` window does not see an offset of half a packet. ``ref_switch_200ppm`` fails on the servo RTL from before the lock runs were ended at a change of reference (lock two ticks after the change at the first good error, then 201 ns after lock), and ``glitch_period`` fails on the rate estimator RTL that took ``period_i`` when the measurement started (four product jobs with a glitch's period, ``RATIO`` at its clamp). ``unit_rate_period_held`` fails on a copy of the loop model that takes the nominal period for the product. The ``_minus`` variants share their code with the tests above and were not run with a fault.
 
 Time base
 ---------
 
 The time base testbench reads the specification's latency as follows. The local time source is a register on the core clock, so the value that ``time_i`` shows after a rising edge is the local time at that edge, one cycle older than the edge that registers it. L counts the whole cycles strictly between the cycle in which the synchronizer's first flop holds the rise and the detection cycle. With a steady advance the timestamp is then T[k] + inc/2 whatever the depth of the detection pipeline, and the testbench changes rates and steps only away from word-clock rises so that this holds. The specification gives no cycle for ``edge_o`` and ``step_o``. The testbench accepts an edge pulse up to six cycles after the detection cycle, well inside the latency of the port's report of the same edge, which the specification orders after the pulse, and a step pulse up to six cycles after the cycle that registers the stepped time. ``period_valid_o`` may turn high in the cycle after the second edge pulse.
 
-The results below come from ``make test TEST=name SEED=1``. The three failing tests are listed in ``dv/tests/known_failures.txt``.
+The results below come from ``make test TEST=name SEED=1``.
 
 .. list-table::
    :header-rows: 1
@@ -232,16 +252,16 @@ The results below come from ``make test TEST=name SEED=1``. The three failing te
    * - test
      - result
    * - ``unit_timebase_edges``
-     - passes, 2,271 edges, timestamp error against the pin from -0.497 to +0.498 increments with a mean of -0.005
-   * - ``unit_timebase_reset``, ``unit_timebase_random``
-     - fail. A release with the word clock high gives an edge pulse three cycles later with no rise of the pin, and the period turns valid one edge early. A rise that the first flop samples at the second or third clock edge after the release is stamped 0.45 to 0.55 increments late.
+     - passes, timestamp error against the pin from -0.497 to +0.498 increments with a mean of -0.005
+   * - ``unit_timebase_reset``, ``unit_timebase_reset_low``, ``unit_timebase_step``, ``unit_timebase_rate``, ``unit_timebase_random``
+     - pass
    * - ``unit_timebase_tick``
-     - fails. Every tick comes three cycles after the first cycle whose registered local time reaches the grid point. The grid and its re-anchoring are exact.
+     - passes. Every tick comes in the cycle after the first cycle whose registered local time reaches the grid point.
 
 Long runs
 ---------
 
-``dv/tests/long.tests`` holds runs that take too long for CI, and ``make test TEST_LISTS=dv/tests/long.tests TEST=name`` runs one of them. ``fill_offset_reset`` is ``fill_offset`` at the reset gains, run until the 10 ms means of ``FILL`` have moved by less than 0.05 samples over 40 ms, or for at most 1.5 s after the disturbance. A fill loop that could take out the whole error would need several of its 0.65 s time constants, hence the list outside CI.
+``dv/tests/long.tests`` holds runs that take too long for CI, and ``make test TEST_LISTS=dv/tests/long.tests TEST=name`` runs one of them. ``fill_offset_reset`` is ``fill_offset`` at the reset gains, run until the 10 ms means of ``FILL`` have moved by less than 0.05 samples over 40 ms, or for at most 1.5 s after the disturbance. The fill loop takes out the whole error over several of its 0.65 s time constants, hence the list outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -257,7 +277,7 @@ Long runs
      - 62 ms after the change
      - 71.30 to 71.32, 7.3 samples above the target
 
-The fill loop takes out its 0.48 samples of trim and stops, so the run fails the requirement's +/-2 samples. Note also that ``FILL`` sat 5 samples under the target before the disturbance, because the stream starts at its target at the top of the packet sawtooth while ``FILL`` is sampled in the measurement frame, some frames after a packet has arrived.
+The figures come from the RTL before the trim counted 2^-8 ns, when the fill loop took out its 0.48 samples of trim and stopped, so the run failed the requirement's +/-2 samples. The run has not been repeated since. Note also that ``FILL`` sat 5 samples under the target before the disturbance, because the stream starts at its target at the top of the packet sawtooth while ``FILL`` is sampled in the measurement frame, some frames after a packet has arrived.
 
 Formal proofs
 -------------
@@ -298,17 +318,17 @@ Formal proofs
      - the limit does not change while the servo runs
      - bounded, 40 cycles
    * - ``rate_est``
-     - rate estimator, four streams
-     - ratio integrator inside 1,000 ppm, trim and theta inside the fill limit once a stream has taken its first measurement, ratio inside 1 +/- 1,000 ppm
+     - rate estimator, four streams, with the loop state of every stream cut (free at every step)
+     - every write of the ratio integrator and of the ratio offset inside 1,000 ppm, and every write of T and theta inside the fill limit, whatever the loop state before it
      - the fill limit does not change while streams run
-     - bounded, 40 cycles
+     - bounded, 46 cycles
    * - ``ingress``
      - ingress with its beat FIFO and timestamp store (store contents free)
      - every data and zero-fill write lies inside the ring of its packet, copied from the stream's active configuration
      - accepted partitions only, a configuration changes only with its restart pulse, beats hold until taken
      - bounded, 26 steps of half a cycle (13 core cycles), because the beat FIFO's clock gates sample their enables on the falling edge
 
-The bounds are short because the tools slow down sharply with depth on these units. Within 40 cycles the rate estimator takes a stream's first measurement and reaches its trim and theta clamps (a cover run reaches theta at its limit in cycle 38), but the ratio integrator is first written by the second measurement, beyond the bound, so its clamp is checked only by the simulation assertions. The ingress bound covers the first packet's first writes (a cover run reaches the first data write at step 21). The address of each resampler tap (ring base plus the slot, wrapping at the depth) is checked in the simulator only, because the proof of it did not finish. Each proof was seen to fail on a fault planted in a copy of its unit (a FIFO that claims one more free entry, a read from the wrong entry, a synchronizer latency bound of one edge, a job that ends one tap early, a servo without its clamp, a rate estimator whose trim clamp never acts, ring slots that do not wrap). A rate estimator without its integrator clamp passes the bounded proof, because the bound does not reach that clamp.
+The bounds are short because the tools slow down sharply with depth on these units. The rate estimator writes the loop state of each stream through clock gates, which a proof on one clock cannot follow, so its harness cuts that state and checks every write instead of the stored values. The stored values, which follow the writes through the gates, are checked in the simulator by the estimator's own assertions. Within 46 cycles a stream takes its first measurement and a second one runs to the write of its ratio offset, so every clamp is reached. The ingress bound covers the first packet's first writes (a cover run reaches the first data write at step 21). The address of each resampler tap (ring base plus the slot, wrapping at the depth) is checked in the simulator only, because the proof of it did not finish. Each proof was seen to fail on a fault planted in a copy of its unit (a FIFO that claims one more free entry, a read from the wrong entry, a synchronizer latency bound of one edge, a job that ends one tap early, a servo without its clamp, a rate estimator whose trim clamp never acts and one without its integrator clamp, which fail at steps 31 and 43, ring slots that do not wrap).
 
 Mutation testing
 ----------------

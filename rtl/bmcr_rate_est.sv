@@ -12,7 +12,6 @@ module bmcr_rate_est
     input  bmcr_stream_ctl_t                     stream_ctl_i     [NumStreams],
     input  bmcr_loop_ctl_t                       loop_ctl_i,
     input  logic                                 step_i,
-    input  logic                [   PeriodW-1:0] period_i,
     input  logic                                 rate_meas_valid_i,
     input  bmcr_meas_t                           rate_meas_i,
     input  bmcr_stream_status_t                  status_i         [NumStreams],
@@ -40,7 +39,9 @@ module bmcr_rate_est
   localparam int unsigned ProductShift = 13;
   localparam int unsigned ProductHighShift = ProdAW - ProductShift;
   localparam int unsigned CountW = 8;
-  localparam int unsigned FillShiftW = 6;
+  localparam int unsigned FillShiftW = 7;
+  localparam int unsigned TrimShift = 8;
+  localparam int unsigned MaxShift = 39;
   localparam int unsigned ShiftCountW = 6;
   localparam int unsigned LongShift = 8;
   localparam int unsigned ChainSteps = 4;
@@ -130,6 +131,7 @@ module bmcr_rate_est
   logic [Slots-1:0] slot_borrow_q;
   logic [ProdAW-1:0] slot_overshoot_q[Slots];
   logic signed [FillW-1:0] slot_fill_q[Slots];
+  logic [OperandW-1:0] slot_frame_q[Slots];
 
   // arrival: departure - due in two halves straight into a free slot
   logic [HalfW:0] arrive_low;
@@ -143,6 +145,13 @@ module bmcr_rate_est
   assign arrive_high = rate_meas_i.departure[HalfW+HighW-1:HalfW] -
       rate_meas_i.due[HalfW+HighW-1:HalfW];
   assign arrive = rate_meas_valid_i && resampled[rate_meas_i.stream];
+
+  // frame period operand from the period of the report's own edge
+  logic [OperandW-1:0] arrive_frame;
+
+  assign arrive_frame = OperandW'((rate_meas_i.period >> frame_shift(
+      stream_ctl_i[rate_meas_i.stream].rate
+  )) >> FrameShift);
 
   // the slot in the sequencer is read in place and stays taken until the end
   always_comb begin
@@ -168,6 +177,7 @@ module bmcr_rate_est
         slot_borrow_q[k]    <= arrive_low[HalfW];
         slot_overshoot_q[k] <= rate_meas_i.overshoot[OvershootW-1:OvershootShift];
         slot_fill_q[k]      <= rate_meas_i.fill;
+        slot_frame_q[k]     <= arrive_frame;
       end
     end
   end
@@ -242,6 +252,13 @@ module bmcr_rate_est
   assign first = first_q[current_q];
   assign theta_current = theta_q[current_q];
 
+  // theta counts 2^-8 ns, and E takes it scaled to 2^-16 ns
+  logic [HalfW-1:0] theta_low;
+  logic [HalfW-1:0] theta_high;
+
+  assign theta_low  = {theta_current[HalfW-TrimShift-1:0], TrimShift'(0)};
+  assign theta_high = HalfW'($signed(theta_current[HalfW-1:HalfW-TrimShift]));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q        <= SeqIdle;
@@ -298,20 +315,14 @@ module bmcr_rate_est
     end
   end
 
-  // product job: overshoot times frame period; the period is taken when the
-  // sequence starts, which is after the same word-clock edge as the arrival
-  logic [OperandW-1:0] frame_q;
+  // product job: overshoot times frame period
+  logic [OperandW-1:0] frame;
 
-  always_ff @(posedge clk_i) begin
-    if (start) begin
-      frame_q <= OperandW
-          '((period_i >> frame_shift(stream_ctl_i[slot_stream_q[pick]].rate)) >> FrameShift);
-    end
-  end
+  assign frame = slot_frame_q[current_slot_q];
 
   assign prod_valid_o = state_q == SeqRequest;
   assign prod_o.a = slot_overshoot_q[current_slot_q];
-  assign prod_o.b = frame_q;
+  assign prod_o.b = frame;
 
   // bound of the shared comparator
   logic [HalfW-1:0] bound;
@@ -376,7 +387,7 @@ module bmcr_rate_est
       // the multiplier read a as signed, so an overshoot of two samples or
       // more takes b * 2^24 back, shifted like the product
       SeqOvershootHigh: begin
-        operand_y = {frame_q, ProductHighShift'(0)};
+        operand_y = {frame, ProductHighShift'(0)};
       end
       SeqUnderLow: begin
         operand_x = WorkW'(slot_low_q[current_slot_q]);
@@ -398,7 +409,7 @@ module bmcr_rate_est
       end
       SeqThetaLow: begin
         operand_x = WorkW'(work_q[HalfW-1:0]);
-        operand_y = WorkW'(theta_current);
+        operand_y = WorkW'(theta_low);
         subtract  = 1'b1;
         carry_in  = 1'b1;
       end
@@ -427,7 +438,7 @@ module bmcr_rate_est
       end
       SeqThetaHigh: begin
         operand_x = WorkW'(work_q[HalfW-1:0]);
-        operand_y = WorkW'({HalfW{theta_current[HalfW-1]}});
+        operand_y = WorkW'(theta_high);
         subtract  = 1'b1;
         carry_in  = chain_q[3];
       end
@@ -437,7 +448,12 @@ module bmcr_rate_est
         subtract  = 1'b1;
         carry_in  = 1'b1;
       end
-      SeqTrim, SeqTheta: begin
+      // the fill integrator holds while it would push the ratio further into its clamp
+      SeqTrim: begin
+        operand_x = WorkW'(trim_q[current_q]);
+        operand_y = windup ? '0 : work_q;
+      end
+      SeqTheta: begin
         operand_x = WorkW'(trim_q[current_q]);
         operand_y = work_q;
       end
@@ -528,8 +544,10 @@ module bmcr_rate_est
   assign shift_state = state_q inside {SeqShiftFillIntegral, SeqShiftFillProportional,
                                        SeqShiftIntegral, SeqShiftProportional};
 
-  // right shift by k, or a left shift by -k
-  function automatic logic [ShiftCountW:0] fill_shift(logic signed [FillShiftW-1:0] shift);
+  // right shift by k + 8, or a left shift by -(k + 8), since the trims count 2^-8 ns
+  function automatic logic [ShiftCountW:0] fill_shift(logic signed [FillShiftW-2:0] gain_shift);
+    logic signed [FillShiftW-1:0] shift;
+    shift = $signed({gain_shift[FillShiftW-2], gain_shift}) + $signed(FillShiftW'(TrimShift));
     if (shift[FillShiftW-1]) begin
       return {1'b1, ShiftCountW'(-shift)};
     end
@@ -656,58 +674,158 @@ module bmcr_rate_est
     assign selected = current_q == StreamW'(s);
     assign outstanding[s] = pending[s] || (arrive && rate_meas_i.stream == StreamW'(s));
 
+    // loop state of the stream
+    logic [HalfW-1:0] stream_offset_low_q;
+    logic [HighW-1:0] stream_offset_high_q;
+    logic signed [HalfW-1:0] stream_trim_q;
+    logic signed [HalfW-1:0] stream_theta_q;
+    logic signed [AdjustW-1:0] stream_integral_q;
+    logic signed [AdjustW-1:0] stream_adjust_q;
+    logic stream_saturated_high_q;
+    logic stream_saturated_low_q;
+    logic [CountW-1:0] stream_count_q;
+    logic stream_count_bad_q;
+    logic stream_locked_q;
+    logic signed [ErrorW-1:0] stream_phase_error_q;
+
+    assign offset_low_q[s]     = stream_offset_low_q;
+    assign offset_high_q[s]    = stream_offset_high_q;
+    assign trim_q[s]           = stream_trim_q;
+    assign theta_q[s]          = stream_theta_q;
+    assign integral_q[s]       = stream_integral_q;
+    assign adjust_q[s]         = stream_adjust_q;
+    assign saturated_high_q[s] = stream_saturated_high_q;
+    assign saturated_low_q[s]  = stream_saturated_low_q;
+    assign count_q[s]          = stream_count_q;
+    assign count_bad_q[s]      = stream_count_bad_q;
+    assign locked_q[s]         = stream_locked_q;
+    assign phase_error_q[s]    = stream_phase_error_q;
+
+    // Each group of loop state is written through its own clock gate instead of
+    // a hold multiplexer per bit. The enables come from flops through a few
+    // gates and settle within half a cycle.
+    logic offset_low_clk;
+    logic offset_high_clk;
+    logic trim_clk;
+    logic theta_clk;
+    logic integral_clk;
+    logic commit_clk;
+    logic error_clk;
+
+    bmcr_clock_gate u_offset_low_gate (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .enable_i(write_offset_low && selected),
+        .clk_o   (offset_low_clk)
+    );
+
+    bmcr_clock_gate u_offset_high_gate (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .enable_i(write_offset_high && selected),
+        .clk_o   (offset_high_clk)
+    );
+
+    bmcr_clock_gate u_trim_gate (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .enable_i(write_trim && selected),
+        .clk_o   (trim_clk)
+    );
+
+    bmcr_clock_gate u_theta_gate (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .enable_i(write_theta && selected),
+        .clk_o   (theta_clk)
+    );
+
+    bmcr_clock_gate u_integral_gate (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .enable_i(!resampled[s] || (write_integral && selected)),
+        .clk_o   (integral_clk)
+    );
+
+    bmcr_clock_gate u_commit_gate (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .enable_i(!resampled[s] || (commit && selected)),
+        .clk_o   (commit_clk)
+    );
+
+    bmcr_clock_gate u_error_gate (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .enable_i(commit && selected),
+        .clk_o   (error_clk)
+    );
+
     // offset, trim and fill integrator are loaded by the first measurement
-    always_ff @(posedge clk_i) begin
-      if (write_offset_low && selected) begin
-        offset_low_q[s] <= sum[HalfW-1:0];
-      end
-      if (write_offset_high && selected) begin
-        offset_high_q[s] <= sum[HighW-1:0];
-      end
-      if (write_trim && selected) begin
-        trim_q[s] <= sum[HalfW-1:0];
-      end
-      if (write_theta && selected) begin
-        theta_q[s] <= sum[HalfW-1:0];
+    always_ff @(posedge offset_low_clk) begin
+      stream_offset_low_q <= sum[HalfW-1:0];
+    end
+
+    always_ff @(posedge offset_high_clk) begin
+      stream_offset_high_q <= sum[HighW-1:0];
+    end
+
+    always_ff @(posedge trim_clk) begin
+      stream_trim_q <= sum[HalfW-1:0];
+    end
+
+    always_ff @(posedge theta_clk) begin
+      stream_theta_q <= sum[HalfW-1:0];
+    end
+
+    // ratio state, cleared while the stream is not resampled
+    always_ff @(posedge integral_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stream_integral_q <= '0;
+      end else if (!resampled[s]) begin
+        stream_integral_q <= '0;
+      end else begin
+        stream_integral_q <= adjust_clamped;
       end
     end
 
+    always_ff @(posedge commit_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stream_adjust_q         <= '0;
+        stream_saturated_high_q <= 1'b0;
+        stream_saturated_low_q  <= 1'b0;
+        stream_count_q          <= '0;
+        stream_count_bad_q      <= 1'b0;
+        stream_locked_q         <= 1'b0;
+      end else if (!resampled[s]) begin
+        stream_adjust_q         <= '0;
+        stream_saturated_high_q <= 1'b0;
+        stream_saturated_low_q  <= 1'b0;
+        stream_count_q          <= '0;
+        stream_count_bad_q      <= 1'b0;
+        stream_locked_q         <= 1'b0;
+      end else begin
+        stream_adjust_q         <= adjust_clamped;
+        stream_saturated_high_q <= exceeds && !negative;
+        stream_saturated_low_q  <= exceeds && negative;
+        stream_count_q          <= count_next;
+        stream_count_bad_q      <= !good_q;
+        stream_locked_q         <= lock_next;
+      end
+    end
+
+    // first flag, deferred step and lock change
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        integral_q[s]       <= '0;
-        adjust_q[s]         <= '0;
-        saturated_high_q[s] <= 1'b0;
-        saturated_low_q[s]  <= 1'b0;
-        count_q[s]          <= '0;
-        count_bad_q[s]      <= 1'b0;
-        locked_q[s]         <= 1'b0;
-        first_q[s]          <= 1'b1;
-        step_deferred_q[s]  <= 1'b0;
-        lock_change_q[s]    <= 1'b0;
+        first_q[s]         <= 1'b1;
+        step_deferred_q[s] <= 1'b0;
+        lock_change_q[s]   <= 1'b0;
       end else if (!resampled[s]) begin
-        integral_q[s]       <= '0;
-        adjust_q[s]         <= '0;
-        saturated_high_q[s] <= 1'b0;
-        saturated_low_q[s]  <= 1'b0;
-        count_q[s]          <= '0;
-        count_bad_q[s]      <= 1'b0;
-        locked_q[s]         <= 1'b0;
-        first_q[s]          <= 1'b1;
-        step_deferred_q[s]  <= 1'b0;
-        lock_change_q[s]    <= locked_q[s];
+        first_q[s]         <= 1'b1;
+        step_deferred_q[s] <= 1'b0;
+        lock_change_q[s]   <= locked_q[s];
       end else begin
         lock_change_q[s] <= commit && selected && lock_next != locked_q[s];
-        if (write_integral && selected) begin
-          integral_q[s] <= adjust_clamped;
-        end
-        if (commit && selected) begin
-          adjust_q[s]         <= adjust_clamped;
-          saturated_high_q[s] <= exceeds && !negative;
-          saturated_low_q[s]  <= exceeds && negative;
-          count_q[s]          <= count_next;
-          count_bad_q[s]      <= !good_q;
-          locked_q[s]         <= lock_next;
-        end
         if (done && selected) begin
           first_q[s]         <= step_deferred_q[s] || step_i;
           step_deferred_q[s] <= 1'b0;
@@ -722,11 +840,11 @@ module bmcr_rate_est
     end
 
     // the last error stays when the stream stops
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge error_clk or negedge rst_ni) begin
       if (!rst_ni) begin
-        phase_error_q[s] <= '0;
-      end else if (commit && selected) begin
-        phase_error_q[s] <= keep_q;
+        stream_phase_error_q <= '0;
+      end else begin
+        stream_phase_error_q <= keep_q;
       end
     end
 
@@ -783,7 +901,7 @@ module bmcr_rate_est
   // shifts end within their range
   a_shift_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      shift_state |-> shift_count_q <= ShiftCountW'(32));
+      shift_state |-> shift_count_q <= ShiftCountW'(MaxShift));
 
   // integrators, trim and ratio inside their clamps
   for (genvar s = 0; s < NumStreams; s++) begin : g_check

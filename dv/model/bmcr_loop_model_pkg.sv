@@ -14,6 +14,7 @@ package bmcr_loop_model_pkg;
   localparam int unsigned PeriodShift = 9;
   localparam int unsigned ProductShift = 13;
   localparam int unsigned OffsetW = 48;
+  localparam int unsigned TrimShift = 8;
 
   typedef logic signed [ProdW-1:0] product_t;
 
@@ -40,10 +41,8 @@ package bmcr_loop_model_pkg;
     return (value > Int32Max) ? Int32Max : value;
   endfunction
 
-  // sh(v, k) of the fill loop
-  function automatic longint signed_shift(longint value, logic signed [5:0] shift);
-    int amount;
-    amount = int'(shift);
+  // sh(v, k) of the fill loop, for k from -32 to 63
+  function automatic longint signed_shift(longint value, int amount);
     if (amount >= 0) return value >>> amount;
     if (value == 0) return 0;
     if (-amount >= 32) return (value > 0) ? Int32Max : Int32Min;
@@ -106,14 +105,18 @@ package bmcr_loop_model_pkg;
       bad_count  = 0;
     endfunction
 
-    // anti-windup, clamps and flags
-    function void update(longint error, int unsigned kp, int unsigned ki, longint limit);
+    // anti-windup, clamps and flags; the servo also holds I while I + P lies beyond the limit
+    function void update(longint error, int unsigned kp, int unsigned ki, longint limit,
+                         bit hold_beyond = 0);
       longint proportional;
       longint step;
       longint sum;
       proportional = error >>> kp;
       step = error >>> ki;
       if ((sat_high && step > 0) || (sat_low && step < 0)) step = 0;
+      if (hold_beyond && ((step > 0 && integ + proportional > limit) ||
+                          (step < 0 && integ + proportional < -limit)))
+        step = 0;
       integ = clamp(integ + step, limit);
       sum = integ + proportional;
       sat_high = sum > limit;
@@ -174,6 +177,9 @@ package bmcr_loop_model_pkg;
     bit phase_error_known;
     int unsigned realigns;
     int unsigned words;
+    int unsigned last_kp;
+    int unsigned last_ki;
+    int unsigned gear_kp;
 
     function new();
       loop = new();
@@ -232,6 +238,7 @@ package bmcr_loop_model_pkg;
       phase_error_known = 1;
       if (!loop.locked && magnitude(error) > half_frame()) begin
         realigns++;
+        loop.clear_counts();
         return 1;
       end
       fresh = 1;
@@ -244,7 +251,9 @@ package bmcr_loop_model_pkg;
     endfunction
 
     function void ref_change();
-      if (global_ctl.enable) loop.set_lock(0);
+      if (!global_ctl.enable) return;
+      loop.set_lock(0);
+      loop.clear_counts();
     endfunction
 
     // returns one when a word is issued
@@ -272,6 +281,7 @@ package bmcr_loop_model_pkg;
         if (!holdover && idle_ticks >= loop_ctl.holdover_ticks) begin
           holdover = 1;
           loop.set_lock(0);
+          loop.clear_counts();
           loop.out = clamp(loop.integ, limit());
         end
       end
@@ -281,16 +291,42 @@ package bmcr_loop_model_pkg;
       return 1;
     endfunction
 
-    // gains in force, then lock counting with the bumpless gear change
+    // n of an update that comes a number of ticks after the previous one
+    function int unsigned interval_shift(int unsigned ticks);
+      if (ticks <= 1) return 0;
+      if (ticks == 2) return 1;
+      if (ticks <= 5) return 2;
+      if (ticks <= 11) return 3;
+      if (ticks <= 23) return 4;
+      return 5;
+    endfunction
+
+    function int unsigned proportional_shift(int unsigned register_shift, int unsigned n);
+      return (register_shift > n + 1) ? register_shift : n + 1;
+    endfunction
+
+    function int unsigned integral_shift(int unsigned register_shift, int unsigned n);
+      int reduced;
+      reduced = int'(register_shift) - int'(n);
+      return (reduced > int'(n) + 2) ? reduced : n + 2;
+    endfunction
+
+    // gains in force scaled by the ticks since the previous update, then lock counting with the
+    // bumpless gear change
     function void update(longint error);
+      int unsigned n;
       int unsigned kp_old;
       int unsigned ki;
       int unsigned kp_new;
-      kp_old = loop.locked ? loop_ctl.trk_kp_shift : loop_ctl.acq_kp_shift;
-      ki = loop.locked ? loop_ctl.trk_ki_shift : loop_ctl.acq_ki_shift;
-      loop.update(error, kp_old, ki, limit());
+      n = interval_shift(idle_ticks + 1);
+      kp_old = proportional_shift(loop.locked ? loop_ctl.trk_kp_shift : loop_ctl.acq_kp_shift, n);
+      ki = integral_shift(loop.locked ? loop_ctl.trk_ki_shift : loop_ctl.acq_ki_shift, n);
+      last_kp = kp_old;
+      last_ki = ki;
+      loop.update(error, kp_old, ki, limit(), 1'b1);
       if (loop.count(error, loop_ctl)) begin
-        kp_new = loop.locked ? loop_ctl.trk_kp_shift : loop_ctl.acq_kp_shift;
+        kp_new = proportional_shift(loop.locked ? loop_ctl.trk_kp_shift : loop_ctl.acq_kp_shift, n);
+        gear_kp = kp_new;
         loop.integ = clamp(loop.integ + (error >>> kp_old) - (error >>> kp_new), limit());
       end
     endfunction
@@ -312,6 +348,7 @@ package bmcr_loop_model_pkg;
     longint phase_error[NumStreams];
     bit phase_error_known[NumStreams];
     int unsigned measurements[NumStreams];
+    int unsigned trim_holds[NumStreams];
 
     function new();
       global_ctl = '0;
@@ -324,6 +361,7 @@ package bmcr_loop_model_pkg;
         phase_error[s] = 0;
         phase_error_known[s] = 0;
         measurements[s] = 0;
+        trim_holds[s] = 0;
         clear_stream(s);
       end
     endfunction
@@ -359,12 +397,12 @@ package bmcr_loop_model_pkg;
       return loop[s].locked;
     endfunction
 
-    // operands of the overshoot product
+    // operands of the overshoot product, from the period that the measurement carries
     function bmcr_prod_req_t product_request(bmcr_meas_t meas);
       bmcr_prod_req_t request;
       logic [PeriodW-1:0] frame_period;
       logic [63:0] overshoot;
-      frame_period = period >> frames_log2(stream_ctl[meas.stream].rate);
+      frame_period = meas.period >> frames_log2(stream_ctl[meas.stream].rate);
       overshoot = 64'(meas.overshoot);
       request.a = {1'b0, overshoot[OvershootTop:OvershootShift]};
       request.b = ProdBW'(frame_period >> PeriodShift);
@@ -392,6 +430,9 @@ package bmcr_loop_model_pkg;
       longint error;
       longint fill_error;
       longint trim_limit;
+      longint trim_step;
+      bit held_high;
+      bit held_low;
       s = int'(meas.stream);
       if (!resampled(s)) return 0;
       measurements[s]++;
@@ -408,21 +449,27 @@ package bmcr_loop_model_pkg;
         return 1;
       end
 
-      // timestamp loop
-      error = sat32(wrap48(offset_time - offset[s] - theta[s]));
+      // timestamp loop, with theta in 2^-8 ns
+      error = sat32(wrap48(offset_time - offset[s] - (theta[s] <<< TrimShift)));
       phase_error[s] = error;
       phase_error_known[s] = 1;
+      held_high = loop[s].sat_high;
+      held_low = loop[s].sat_low;
       loop[s].update(error, loop_ctl.rate_kp_shift, loop_ctl.rate_ki_shift, RateLimit);
       void'(loop[s].count(error, loop_ctl));
 
-      // fill loop
+      // fill loop: the integrator holds while the previous update clamped the ratio its way
       trim_limit = limit_of(loop_ctl.fill_limit);
-      fill_error = longint'(meas.fill) -
-          (longint'(stream_ctl[s].fill_target) <<< FracW);
-      trim_integ[s] =
-          clamp(trim_integ[s] + signed_shift(fill_error, loop_ctl.fill_ki_shift), trim_limit);
-      theta[s] =
-          clamp(-(trim_integ[s] + signed_shift(fill_error, loop_ctl.fill_kp_shift)), trim_limit);
+      fill_error = longint'(meas.fill) - (longint'(stream_ctl[s].fill_target) <<< FracW);
+      trim_step = signed_shift(fill_error, int'(loop_ctl.fill_ki_shift) + TrimShift);
+      if ((trim_step > 0 && held_high) || (trim_step < 0 && held_low)) begin
+        trim_step = 0;
+        trim_holds[s]++;
+      end
+      trim_integ[s] = clamp(trim_integ[s] + trim_step, trim_limit);
+      theta[s] = clamp(-(trim_integ[s] +
+                         signed_shift(fill_error, int'(loop_ctl.fill_kp_shift) + TrimShift)),
+                       trim_limit);
       return 1;
     endfunction
   endclass

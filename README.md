@@ -28,7 +28,7 @@ Beatrice-MCR is a synchronous audio networking listener block in SystemVerilog. 
 - AXI4-Stream ingress with a sideband of stream, first-sample index and 32-bit ns presentation time, extended across the 4.29 s wrap against local time.
 - Late, missing, discontinuous, malformed and overrunning packets are dropped, zero-filled or resynchronized as the interface specifies, and counted. Two gaps closer than the mute ramp share one ramp.
 - One single-port jitter-buffer RAM of 12,288 words, partitioned into per-channel rings, with a first valid index so that a stream never plays unwritten words.
-- Media clock servo: a type-II PI loop from the reference stream's phase error to a 32-bit frequency word every 125 us, with acquisition and tracking gains, anti-windup, lock qualified over elapsed ticks, holdover and realignment.
+- Media clock servo: a type-II PI loop from the reference stream's phase error to a 32-bit frequency word every 125 us, with acquisition and tracking gains scaled to the packet interval, anti-windup, lock qualified over elapsed ticks, holdover and realignment.
 - Rate estimator: a timestamp loop and a slower fill loop per resampled stream, ratio clamped to 1 +/- 1,000 ppm, starting at equilibrium. The fill is sampled once per measurement, and the loop and the `FILL` register use the same sample.
 - Polyphase resampler with 64 taps, 128 phases and linear interpolation between phases, from a symmetric 8,193-point prototype stored as 4,096 coefficient and delta pairs.
 - Four TDM ports at 48, 96 or 192 kHz with 32-bit slots on a 24.576 MHz bit clock. A word-clock period of the wrong length costs only the group it cuts, and later groups leave at their own edges.
@@ -76,17 +76,18 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 
 | figure | target | result | measured by |
 |---|---|---|---|
-| lock from a synthesizer 100 ppm off, acquisition gains, 125 us packets | within 20 ms | 12.5 ms (+100 ppm), 11.0 ms (-100 ppm) | `make test TEST=lock_time`, `TEST=lock_time_minus` |
-| lock as above with 1 ms packets | within 20 ms | no lock (missed, see the known issues) | `make test TEST=lock_time_1ms`, `TEST=lock_time_1ms_minus` |
-| reference departure after lock | within +/-100 ns of due time plus codec latency | worst 3.9 ns over 960 frames of 16 channels | `make test TEST=departure` |
-| buffer fill, talkers at +100 and -100 ppm | within +/-2 samples of target, no slips | 47.2 to 47.8 samples for a target of 48, no slip | `make test TEST=fill_settle` |
+| lock from a synthesizer 100 ppm off, acquisition gains, 125 us packets | within 20 ms | 10.9 ms (+100 ppm), 9.3 ms (-100 ppm) | `make test TEST=lock_time`, `TEST=lock_time_minus` |
+| lock as above with 1 ms packets | within 20 ms | 13.8 ms (+100 ppm), 12.8 ms (-100 ppm) | `make test TEST=lock_time_1ms`, `TEST=lock_time_1ms_minus` |
+| reference departure after lock | within +/-100 ns of due time plus codec latency | worst 5.4 ns | `make test TEST=departure` |
+| change of reference between talkers 200 ppm apart | lock only after a full good run on the new reference, then within +/-100 ns | lock 22 ticks after the change (3.2 ms after the commit), worst 4.5 ns after lock | `make test TEST=ref_switch_200ppm` |
+| buffer fill, talkers at +100 and -100 ppm | within +/-2 samples of target, no slips | 47.79 to 47.84 and 47.21 to 47.28 samples for a target of 48, no slip | `make test TEST=fill_settle` |
 | THD+N, 997 Hz at -1 dBFS, ratio 1 +/- 200 ppm | -100 dB or better | -118.4 dB | `make test TEST=unit_resampler_thd_minus200`, `TEST=unit_resampler_thd_plus200` |
 | worst image, tones 1 to 20 kHz, ratio 1 +/- 200 ppm | -75 dB or below | -99.4 dB (20 kHz tone) | `make test TEST=unit_resampler_images_minus200`, `TEST=unit_resampler_images_plus200` |
 | jitter-buffer port, busy cycles a word-clock period at full load | mean at most 4,224 | mean 3,152, worst period 3,664 | `make test TEST=full_load` |
 | resampler issue cycles a period at full load | at most 6,144, at most 128 a job | mean 3,107, worst 3,454, worst job 128 | `make test TEST=full_load` |
-| standard cells outside the SRAM macros | fewer than 40,000 | 39,247 | `make synth` |
+| standard cells outside the SRAM macros | fewer than 40,000 | 38,274 | `make synth` |
 | multipliers in the Yosys statistics | exactly 2 | 2 | `make synth` |
-| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | 79 ps, and 12 ps in the synthesis estimate of the layout | `make synth` |
+| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | 48 ps, and 6 ps in the synthesis estimate of the layout | `make synth` |
 | worst setup slack, bit clock at 40,690 ps | 0 ps or more | 10,247 ps | `make synth` |
 | layout: unrouted nets, router DRC violations | none | 0 and 0 | `make pnr` |
 | layout: worst setup slack, core clock, WC and BC | 0 ps or more | 288 ps and 933 ps | `make pnr` |
@@ -103,13 +104,13 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
-- Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 3,147 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,130 against 6,000), and in the rate estimator (5,364 against 4,400). This leaves little margin for layout buffering.
-- `lock_time_1ms`, `lock_time_1ms_minus`, `unit_servo_lock_time_1ms`: with 1 ms packets and the reset acquisition gains the loop gain is too high (one measurement per eight ticks), the phase error swings by about +/-500 ns and no lock comes within 20 ms. Lock is now qualified over elapsed ticks, which the 1 ms case needed but which does not settle the loop; the best figure is still no lock within the tests' 40 ms wait.
-- `fill_offset`, `fill_offset_minus`: after the network delay moves by ten frames the fill stays 7.25 samples over or 10.6 under its target, because the fill loop's trim is limited to `FILL_LIMIT` (at most 1.57 samples at 48 kHz) and the stream keeps its presentation time. Fill within +/-2 samples holds only while the network delay stays near the one at the stream's start.
-- `unit_timebase_tick`: the test still holds the servo tick to the first cycle whose local time reaches the grid point. The specification now gives the tick a fixed latency of one cycle after it, because the step decision on that sample takes the cycle, and the time base meets that latency.
+- Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 2,174 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,281 against 6,000).
+- Servo lock margin with 1 ms packets: over the half frame of starting errors the unit test's worst lock is 16.0 ms after the first tick, and a fixed-point model gives 17.0 ms when every word takes effect one tick after its measurement. With the 2.3 ms that the reference takes to start playing after the enable, little of the 20 ms target is left. A 100 ppm frequency step after lock peaks at 88 to 100 ns of phase error with 1 ms packets in the same model.
+- Servo gear change at unlock: the integrator takes `I + P_old - P_new` with the unclamped proportional terms, so an unlock from a large error (a phase step of some microseconds) sets it to the opposite limit. In a fixed-point model of a 5 us phase step this delays the relock by 0.9 ms.
+- Servo before holdover: the last word, proportional term included, is held for `HOLDOVER_TICKS` (10 ms) after the reference is lost, which with the tracking gains is about 1 ppm per ns of the last phase error. The first update after holdover or after a late first measurement uses the gains for 24 ticks or more, which are far smaller.
+- Servo half-frame test: while unlocked the servo discards a measurement beyond half a frame of `period_i` as it stands when the measurement is compared, six cycles or more after it arrives, and not the period that the measurement carries. A word-clock glitch in between shrinks the bound and can cause a realignment that was not needed.
+- `fill_offset`, `fill_offset_minus`: 80 ms after the network delay moves by ten frames the ratio still sits at its clamp, which bounds the speed of the correction (ten samples at 48 kHz take at least 217 ms with the talker 40 ppm fast), so the tests' check point comes too early. Even later the sampled `FILL` lies up to half a packet from its mean, because it moves in steps of `PACKET_FRAMES`, so single reads stay outside +/-2 samples with 6-frame packets.
 - The fill sample of a resampled stream (`FILL` and the fill loop's input) moves in steps of `PACKET_FRAMES`, because the timestamped index starts a packet and the commit index moves by whole packets. A `FILL_TARGET` between two steps is held only as the mean of the samples (the unit specification, Fill).
-- `unit_rate_overshoot`: with each unit test run as a process of its own, the drawn stimulus changed and one stream's ratio ends 0.8 ppm from the model's, outside the test's 0.5 ppm tolerance. Not analysed.
-- Review findings not fixed (the design review document has each): lock runs of the servo survive a change of reference, a realignment and holdover (C8); the rate estimator takes the frame period when a measurement starts (C3).
 - Mutants m15, m24, m39, m41 and m45 survive their tests and are not in CI. m24 is equivalent by reasoning but not proved, and m45 is left with one partition unproved by the equivalence checker.
 - `make coverage` is not in CI: the whole list under Verilator needs 40 minutes to two hours of CPU time, mainly because the top-level testbench simulates only 55 to 160 us a second there. The coverage figures above were measured in batches on the RTL before the area work and the fault fixes, not on this release's RTL, and the tests listed as known failures are not excused by the coverage runner.
 - Timestamps one group apart or closer at a ratio above one (96 and 192 kHz with short packets) do not each give a measurement: a timestamp passed in a group that already holds a record is dropped.
