@@ -99,7 +99,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 
 - Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 2,174 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,281 against 6,000).
 - `lock_time_1ms`, `lock_time_1ms_minus`, `unit_servo_lock_time_1ms`: with 1 ms packets and the reset acquisition gains the loop gain is too high (one measurement per eight ticks), the phase error swings by about +/-500 ns and no lock comes within 20 ms. Lock is now qualified over elapsed ticks, which the 1 ms case needed but which does not settle the loop; the best figure is still no lock within the tests' 40 ms wait.
-- `fill_offset`, `fill_offset_minus`: after the network delay moves by ten frames the fill stays 7.25 samples over or 10.6 under its target, because the fill loop's trim is limited to `FILL_LIMIT` (at most 1.57 samples at 48 kHz) and the stream keeps its presentation time. Fill within +/-2 samples holds only while the network delay stays near the one at the stream's start.
+- `fill_offset_minus`: a fill error of ten samples is taken out at the slew of the clamped ratio, which needs at least 217 ms, but the test checks `FILL` 80 ms after the delay change, during the slew (10.0 to 11.0 samples under the target, `RATIO` at -997 ppm). `fill_offset` passes at seed 1 only because its check, also during the slew (`RATIO` at 985 ppm), reads a sampled `FILL` that lies on a step of `PACKET_FRAMES` within 2 samples of the target. A run of `fill_offset` with its check moved to 350 ms brought the mean `FILL` to 0.5 samples under the target, with single reads from 4.0 under to 1.0 over it, because the sampled `FILL` moves in steps of `PACKET_FRAMES` and the loop holds its mean between two steps.
 - `unit_timebase_reset`, `unit_timebase_random`: the time base pulses a false word-clock edge about three cycles after a core reset released with the word clock high, and stamps the first rise after a reset up to half an increment late.
 - `unit_timebase_tick`: the servo tick comes three cycles after the first cycle whose local time reaches the grid point, where the specification names that cycle.
 - `commit_random`: after one stream's ring shrinks by a commit, resampled streams that the commit did not touch play a few single wrong frames. The cause is not found.
