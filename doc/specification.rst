@@ -285,11 +285,13 @@ Time base
      - pulse
      - servo tick every 125,000 ns
 
-The increment is the last advance of local time that was not a step. An advance that is negative, or differs from the increment by more than one sixteenth of it, is a step. A step pulses ``step_o``, leaves the increment unchanged, invalidates the period until two more edges have been timestamped, and re-anchors the tick grid. The first advance after reset sets the increment and is never a step. ``edge_time_o`` and ``period_o`` hold their values from one edge pulse to the next.
+The increment is the last advance of local time that was not a step. An advance that is negative, or differs from the increment by more than one sixteenth of it, is a step. An advance of 2^24 units (256 ns) or more is also a step, because only the low 24 bits of the advance are subtracted, and the increment of the core clock, about 2.6 ns, lies far below that. A step pulses ``step_o``, leaves the increment unchanged, invalidates the period until two more edges have been timestamped, and re-anchors the tick grid. The first advance after reset sets the increment and is never a step. ``edge_time_o`` and ``period_o`` hold their values from one edge pulse to the next.
 
-A rising edge of the synchronized word clock is timestamped with the registered local time of the cycle in which the edge is detected, minus the mean latency from the pin to that cycle. The latency is L + 1/2 increments, where L is the number of whole cycles between the synchronizer's first flop and the detection cycle, and it is formed by shifts and adds of the increment.
+The local time source is a register on the core clock, so ``time_i`` holds the local time of the rising clock edge that last wrote it, and ``now_o`` presents that value one cycle later. The advance into ``now_o`` is formed from ``time_i`` and ``now_o`` as the new time arrives and is judged in the next cycle, so ``step_o`` pulses in the cycle after the stepped time is registered.
 
-The tick grid is anchored at the first local time after reset or after a step, and ``tick_o`` pulses in the first cycle whose local time has reached the next grid point, which then moves on by 125,000 ns. Because the next grid point never lies more than about one tick from local time, the grid and the samples it is compared with are kept modulo 2^36 of the time unit (about 1.05 ms), and the comparison is made on the sign of their 36-bit difference.
+A rising edge of the synchronized word clock is timestamped with the registered local time of the cycle in which the edge is detected, minus the mean latency from the pin to that cycle. The latency is L + 1/2 increments, where L is the number of whole cycles strictly between the synchronizer's first flop and the detection cycle, and it is formed by shifts and adds of the increment. The synchronizer and the last sample reset high, so a word clock that is high when a core reset is released gives no edge until it has been sampled low. The first advance after reset is judged before any edge can be detected, so the first edge is stamped with that increment.
+
+The tick grid is anchored at the first local time after reset or after a step, and ``tick_o`` pulses in the cycle after the first cycle whose registered local time (``now_o``) has reached the next grid point, which then moves on by 125,000 ns. The cycle of latency is fixed. A tick must not fall on a stepped time, and the step decision on a sample can only be made in the cycle in which that sample is registered, because ``time_i`` arrives late in the cycle and the window comparison follows the subtraction. The servo uses the tick only to pace its updates and never as a time, so the latency adds nothing to its phase error. Because the next grid point never lies more than about one tick from local time, the grid and the samples it is compared with are kept modulo 2^36 of the time unit (about 1.05 ms), and the comparison is made on the sign of their 36-bit difference.
 
 Scheduler
 ---------
@@ -470,14 +472,16 @@ A stream holds one record per group, and the rate estimator takes one measuremen
 
 The queue is popped at most once per frame, so timestamps one frame apart or closer are not all seen.
 
+A record keeps the role that its stream had when the record was made. When its measurement is finished, it goes to ``ref_meas_o`` only if it was made by the reference and its stream is still ``global_ctl_i.ref_select``, and to ``rate_meas_o`` only if it was made by a resampled stream that is still not selected. A record made before a change of ``ref_select`` and finished after it is therefore dropped, and no event or counter records the drop. Both streams concerned pop their heads unused until they take their new roles, so after a change each stream's measurements resume with its first record in the new role.
+
 A report gives a measurement, and an aligning frame a verdict, only if a word-clock edge was timestamped fewer than 256 core cycles before the report and ``period_i`` lies within 1/256 of the nominal 20,833.33 ns (1,365,333,333 in units of 2^-16 ns). A report that follows its edge by more, such as a start at the wrap of the bit count, or a period ended by a moved edge, drops the record, so a single odd period leaves the loops alone and a lasting shift reaches them from the next period on. The measurement carries in ``period`` the word-clock period that ended at its report's edge, which its departure uses.
 
 Fill
 ~~~~
 
-The fill of a stream is ``commit_index * 2^16 - floor(n * 2^16)`` for the read position n (i of the reference, x of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in every frame that records a measurement, from the commit index as the frame is prepared and the read position of that frame before its advance. The record carries the sample to ``ref_meas_o.fill`` or ``rate_meas_o.fill``, and the rate estimator's fill loop uses ``rate_meas_o.fill``.
+The fill of a stream is ``commit_index * 2^16 - floor(n * 2^16)`` for the read position n (i of the reference, x of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in every frame that records a measurement, from the commit index as the frame is prepared and the read position of that frame before its advance. The record carries the sample to ``ref_meas_o.fill`` or ``rate_meas_o.fill``, and the rate estimator's fill loop uses ``rate_meas_o.fill``. A talker's timestamped index is the first index of its packet, and the commit index moves by a whole packet within the few hundred core cycles that the packet's writes take. The sample of a resampled stream is therefore nearly always a whole number of packets minus the overshoot, so it moves in steps of ``PACKET_FRAMES``, and a ``FILL_TARGET`` between two such values is reached only as the mean of the samples.
 
-``status_o[s].fill`` holds the latest sample of stream s and is zero while the stream is not playing. ``status_o[s].ratio`` is ``ratio_i[s]``.
+``status_o[s].fill`` holds the latest sample of stream s from the frame that records it, and is zero while the stream is not playing. It therefore runs about one word-clock period ahead of the fill loop, and also shows samples whose measurement is never sent. ``status_o[s].ratio`` is ``ratio_i[s]``.
 
 Resampler
 ---------
@@ -668,7 +672,7 @@ The estimator holds three measurements, one per resampled stream, and finishes e
 Codec port and framer
 ---------------------
 
-``bmcr_tdm_framer`` captures ``wclk_i`` on the rising edge of ``bclk_i``, detects its rising edge and keeps the 9-bit bit count of the period, which restarts at every edge and wraps after 512. It decodes the count once for the four ports: the bit within the slot, the first bit of every slot after slot 0, and for each rate the slot index, the first bit of a frame and whether the frame is the last of the period. With L the count of the period in play plus one, which equals P of the interface, it pulses ``period_start_o`` at bit 0 after a wrap and after an edge with L of 256 or more, and ``period_cut_o`` at bit 0 after an edge with L from 24 to 255. An edge with L below 24 gives neither pulse and restarts the count, except a late edge. A late edge comes with L of 1 or 2 in a period that a wrap started. It leaves the count running and is stored as L, and at the next count of 511 the count is held for L more bit clocks before it wraps or the next edge restarts it. The held bits are the zero padding of the last slot, so no frame sync and no sample bit moves. Each ``bmcr_codec_port`` picks the decode of its own rate and launches ``tdm_fsync_o`` and ``tdm_sdata_o`` from flops on the falling edge of ``bclk_i``.
+``bmcr_tdm_framer`` captures ``wclk_i`` on the rising edge of ``bclk_i``, detects its rising edge and keeps the 9-bit bit count of the period, which restarts at every edge and wraps after 512. It decodes the count once for the four ports: the bit within the slot, the first bit of every slot after slot 0, and for each rate the slot index, the first bit of a frame and whether the frame is the last of the period. With L the count of the period in play plus one, which equals P of the interface, it pulses ``period_start_o`` at bit 0 after a wrap and after an edge with L of 256 or more, and ``period_cut_o`` at bit 0 after an edge with L from 24 to 255. In a period that a wrap started, the bounds are 257 and 24 to 256. An edge with L below 24 gives neither pulse and restarts the count, except a late edge. A late edge comes with L of 1 or 2 in a period that a wrap started. It leaves the count running and is stored as L, and at the next count of 511 the count is held for L more bit clocks before it wraps or the next edge restarts it. The held bits are the zero padding of the last slot, so no frame sync and no sample bit moves. Each ``bmcr_codec_port`` picks the decode of its own rate and launches ``tdm_fsync_o`` and ``tdm_sdata_o`` from flops on the falling edge of ``bclk_i``.
 
 .. list-table::
    :header-rows: 1
@@ -751,6 +755,8 @@ The register file keeps one shadow and one active copy of each stream configurat
 Register bits hold their value through clock gates instead of a load multiplexer per bit. They use the clock-gate wrapper ``bmcr_clock_gate`` (section Wrappers), which passes the clock only while the enable sampled on the falling edge is high, so the gated clock cannot glitch and the bits take their data on the next rising edge. Each byte lane of a register word (``bmcr_regs_word``), each counter, each active copy and the work copy has its own gate. The enables come from rising-edge flops and settle within half a cycle. A register write is therefore taken from the transfer captured in the setup phase, which relies on the APB master keeping ``psel`` and ``penable`` high in the access phase, as the protocol requires and an assertion checks. A transfer is captured in any cycle in which ``psel`` is high and no transfer is held. Normally that is the setup phase. An access phase whose setup phase was cleared by a core reset is captured in its first cycle with ``pready`` low, and completes in the next cycle.
 
 The partition check runs in a sequencer with one work copy of a stream configuration, one accumulator and one pair of comparators. A turn takes 12 cycles: the work copy is loaded from the shadow, base + C x D is formed in six cycles by doubling and adding over the five bits of C, the partition is compared with each other stream's active partition in four cycles, and the last cycle writes the active copy from the work copy or clears the active enable. The end of every accepted partition is kept next to its active configuration for the overlap tests. A stream that the enable commit has not checked yet takes no part in them. A refusal keeps the other active fields, records the reason for ``STATE.REFUSAL`` and pulses ``restart_o`` as an accepted commit does, so the ingress and the scheduler take the disabled configuration at their next boundary. An assertion at the end of ``bmcr_regs_commit`` checks that no two enabled active partitions share a word, leaving out streams that still wait for their turn in the enable commit.
+
+``FREQ_LIMIT`` is saturated at its largest value (Beatrice-MCR interface, section Registers) on its way to the servo and to the read data, while the register itself keeps what was written. At that value a word clock from a synthesizer up to 100 ppm off its nominal frequency still gives periods within the scheduler's 1/256 check (section Measurement records), the timestamps' error of up to one core cycle included, so the servo cannot drive the word clock to where no measurement returns. The longer periods of a slow word clock set the bound, which lies near 3,667 ppm.
 
 The twelve late, missing and discontinuity counters sit in one array with one saturating incrementer, and each counter has a pending flag for an event not yet added. In each cycle the incrementer serves one counter: a pending counter that has a new event first, then the lowest pending counter, then a new event. A counter read takes the incrementer's operand select in its access phase and serves its own counter if that one waits. A clear takes the counter's write in its access phase, sets the counter to the event of its own cycle and drops the pending flag, and no increment is served in that cycle. No event is lost while counted events come at most one in two cycles, which the ingress keeps because it decides a packet in five cycles at the fastest. An assertion checks that no counter gets an event while an earlier one still waits.
 

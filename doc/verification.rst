@@ -95,7 +95,9 @@ Tests
    * - ``ref_switch_200ppm``
      - change of reference from a talker at -100 ppm to a resampled stream whose talker runs at +100 ppm, committed at the moment that puts the first measurement of the new reference within ``LOCK_THRESHOLD``. The servo's runs are replayed from the ticks and measurements at its ports with both runs ended at ``ref_change_i``, and ``locked_o`` must rise within 20 cycles after the tick at which that good run reaches ``LOCK_COUNT``, never before. After lock every sample of the new reference leaves within +/-100 ns of its due time plus ``CODEC_LATENCY`` for 10 ms, and none is skipped or repeated
    * - ``glitch_period``
-     - three resampled streams with one-frame packets, so that every word-clock edge reports three measurements, and twelve glitches of the word clock 3 to 25 bit clocks after an edge, each while measurements of that edge wait in the rate estimator. ``RATIO`` of every stream, read every few microseconds, must stay within its spread over 3 ms before the glitches plus 5 ppm, where a product job that took the glitch's period would move it by hundreds of ppm. The fill loop is shifted out so that the ratio shows the timestamp loop alone
+     - three resampled 16-channel streams with one-frame packets, so that every word-clock edge reports three measurements while the resampler keeps the multiplier busy, and 24 glitches of the word clock 3 to 26 bit clocks after an edge. Every product job must carry the frame period of the period that its measurement carries, the U of every measurement (departure minus the overshoot time, due and ``CODEC_LATENCY``) must stay within 100 ns of the first, and ``RATIO`` of every stream, read every few microseconds, must stay within its spread over 3 ms before the glitches plus 5 ppm, where a product job that took the glitch's period moves it by hundreds of ppm. The fill loop is shifted out so that the ratio shows the timestamp loop alone
+   * - ``ref_switch_records``
+     - a change of reference while both streams hold a record, with one-frame packets so that they always do. After the write of ``REF_SELECT`` neither the servo nor the rate estimator receives a measurement of either stream in its old role, both resume in their new roles within 5 ms, and every reference measurement of the new reference carries a zero overshoot
    * - ``stale_at_ring_depth``, ``gap_at_ring_depth``, ``overrun_first_frame``, ``fill_register``, ``runtime_commit``, ``lost_group_skip``, ``reset_edges``
      - directed cases found by mutation testing: packet outcome at exactly one ring, no timestamp from a packet without a committed first frame, the ``FILL`` register, a run-time commit of a playing stream, a group restarted by an edge three bit clocks after another at 192 kHz, and the first word-clock edges after a core reset
    * - ``commit_overlap``
@@ -103,7 +105,7 @@ Tests
    * - ``commit_overlap_orders``
      - the same for every ordered pair of streams, with each of the four field refusals, so that a moved stream checked before the refused one is itself refused for the overlap. Each pair starts with ``ENABLE`` written low and high again, after which every port stays silent until its talker runs
    * - ``commit_random``
-     - random enable commits and ``COMMIT`` writes of several streams with overlapping, misfitting and invalid configurations. After each, ``STATE.REFUSAL``, ``COMMIT_ERROR`` and the running streams match the model, and every running stream plays its own talker's samples (integrity on the reference, the resampler model elsewhere), so no two share a word
+     - random enable commits and ``COMMIT`` writes of several streams with overlapping, misfitting and invalid configurations. After each, ``STATE.REFUSAL``, ``COMMIT_ERROR`` and the running streams match the model, and every running stream plays its own talker's samples (integrity on the reference, the resampler model elsewhere), so no two share a word. The reference's talker sends sample codes and the others send random samples, because the outputs of a code ramp also fit read positions up to a few hundredths of a sample from the true one, and the model's position tracking can follow such a position once the ratio moves
    * - ``commit_turns``
      - shadow writes after a ``COMMIT`` of all four streams, ending before, in and after the cycle of each stream's turn: a turn uses exactly the writes whose access phase ends by the cycle in which it starts, and the next commit takes the rest
    * - ``double_gap``
@@ -120,10 +122,14 @@ Tests
      - the network delay of a resampled stream's packets drops or rises by ten frames after its first measurement while the timestamps stay, with fill gains and trim limit written through ``FILL_SHIFTS`` and ``FILL_LIMIT``. After 80 ms ``FILL`` lies within +/-2 samples of the target, every ``FILL`` read equals the fill of the newest measurement record or of the one on its way, ``RATIO`` is at the talker's rate and no sample is played twice or skipped
    * - ``meas_count_plus1000``
      - a 48 kHz resampled stream at +1,000 ppm with two-frame packets, so its timestamps lie two groups apart. Over 130 ms, from 25 ms after the stream starts, every timestamp gives exactly one measurement at the rate estimator's ``rate_meas_i``, matched to its packet by the due time, with an overshoot in [0, 2) samples, and the steps of floor(x) over a timestamped index give overshoots of one sample or more
+   * - ``freq_limit_max``, ``freq_limit_max_minus``
+     - ``FREQ_LIMIT`` written far above its largest value, with a reference talker 4,500 ppm fast or slow. The register reads as its largest value after whole-word and single-lane writes, the frequency word reaches that value and never passes it, and over 20 ms with the servo at the limit at least 100 reference measurements return and the servo never enters holdover
    * - ``unit_servo_*``
      - bit-exact frequency words, responses against linear loop theory for 125 us and 1 ms measurement periods, lock qualified over ticks with measurements at any spacing (``unit_servo_lock_ticks``), lock time from 100 ppm at 125 us and 1 ms measurement periods, holdover, steps, realignment, clamps
    * - ``unit_rate_*``
-     - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium, fill errors of +/-10 samples at the reset gains against the fill loop's theory (``unit_rate_fill_plus10``, ``unit_rate_fill_minus10``), the fill taken from the record and never from the status (``unit_rate_fill_record``), overshoots up to four samples at every rate (``unit_rate_overshoot``), the frame period of the product job taken at the measurement's arrival while ``period_i`` moves in the next cycle and the jobs wait (``unit_rate_period_held``), and a ten-sample fill error within the reset trim limit that drives the ratio into its clamp, where the fill integrator must hold and the fill return without swinging past the target by more than two samples (``unit_rate_fill_authority``). A ratio is checked against the talker plus the slope of the trim, because the timestamp loop follows a trim that still moves
+     - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium, fill errors of +/-10 samples at the reset gains against the fill loop's theory (``unit_rate_fill_plus10``, ``unit_rate_fill_minus10``), the fill taken from the record and never from the status (``unit_rate_fill_record``), overshoots up to four samples at every rate (``unit_rate_overshoot``), the frame period of the product job taken from the period that each of three waiting measurements carries (``unit_rate_period_held``), and a ten-sample fill error within the reset trim limit that drives the ratio into its clamp, where the fill integrator must hold and the fill return without swinging past the target by more than two samples (``unit_rate_fill_authority``). A ratio is checked against the talker plus the slope of the trim, because the timestamp loop follows a trim that still moves
+   * - ``unit_sched_meas_role``
+     - the measurement sequencer of the scheduler with a record of each stream made under each reference selection and finished under each: a record goes to ``ref_meas_o`` only if it was made by the reference and its stream is still selected, to ``rate_meas_o`` only if it was made by a resampled stream that is still not selected, and is dropped otherwise, with the departure at the reported edge
    * - ``unit_timebase_edges``
      - thousands of word-clock rises at random phases while ``edge_time_o`` wraps at 2^48 ns, every output checked every cycle. A timestamp must equal T[k] + inc/2 within two units, where T[k] is the local time registered at the edge at which the synchronizer's first flop first sees the rise, and lie within half an increment of the pin's own time, with a mean error near zero
    * - ``unit_timebase_reset``, ``unit_timebase_reset_low``
@@ -135,7 +141,7 @@ Tests
    * - ``unit_timebase_random``
      - a seeded mixture of the above
    * - ``unit_timebase_tick``
-     - ``tick_o`` in the first cycle whose registered local time reaches the grid point, after reset, a step and a second reset. The other time base tests take the pulse latency of their first tick and hold every later tick to it
+     - ``tick_o`` in the cycle after the first cycle whose registered local time reaches the grid point, after reset, a step and a second reset. The other time base tests take the pulse latency of their first tick and hold every later tick to it
 
 Failing tests are listed with their reason in ``dv/tests/known_failures.txt``. They stay in the lists and do not fail ``make test``, which reports their number.
 
@@ -219,7 +225,7 @@ Time base
 
 The time base testbench reads the specification's latency as follows. The local time source is a register on the core clock, so the value that ``time_i`` shows after a rising edge is the local time at that edge, one cycle older than the edge that registers it. L counts the whole cycles strictly between the cycle in which the synchronizer's first flop holds the rise and the detection cycle. With a steady advance the timestamp is then T[k] + inc/2 whatever the depth of the detection pipeline, and the testbench changes rates and steps only away from word-clock rises so that this holds. The specification gives no cycle for ``edge_o`` and ``step_o``. The testbench accepts an edge pulse up to six cycles after the detection cycle, well inside the latency of the port's report of the same edge, which the specification orders after the pulse, and a step pulse up to six cycles after the cycle that registers the stepped time. ``period_valid_o`` may turn high in the cycle after the second edge pulse.
 
-The results below come from ``make test TEST=name SEED=1``. The three failing tests are listed in ``dv/tests/known_failures.txt``.
+The results below come from ``make test TEST=name SEED=1``.
 
 .. list-table::
    :header-rows: 1
@@ -227,11 +233,11 @@ The results below come from ``make test TEST=name SEED=1``. The three failing te
    * - test
      - result
    * - ``unit_timebase_edges``
-     - passes, 2,271 edges, timestamp error against the pin from -0.497 to +0.498 increments with a mean of -0.005
-   * - ``unit_timebase_reset``, ``unit_timebase_random``
-     - fail. A release with the word clock high gives an edge pulse three cycles later with no rise of the pin, and the period turns valid one edge early. A rise that the first flop samples at the second or third clock edge after the release is stamped 0.45 to 0.55 increments late.
+     - passes, timestamp error against the pin from -0.497 to +0.498 increments with a mean of -0.005
+   * - ``unit_timebase_reset``, ``unit_timebase_reset_low``, ``unit_timebase_step``, ``unit_timebase_rate``, ``unit_timebase_random``
+     - pass
    * - ``unit_timebase_tick``
-     - fails. Every tick comes three cycles after the first cycle whose registered local time reaches the grid point. The grid and its re-anchoring are exact.
+     - passes. Every tick comes in the cycle after the first cycle whose registered local time reaches the grid point.
 
 Long runs
 ---------

@@ -12,6 +12,7 @@ function automatic real loops_fill_of(logic [31:0] data);
 endfunction
 
 realtime loops_fill_read_at[NumStreams][$];
+real loops_ratio_peak;
 logic [31:0] loops_fill_read_value[NumStreams][$];
 
 task automatic loops_read_fill(int unsigned s, output real fill);
@@ -81,6 +82,7 @@ task automatic loops_fill_window(int unsigned s, real duration_us, real every_us
   sum = 0.0;
   ratio_sum = 0.0;
   reads = 0;
+  loops_ratio_peak = 0.0;
   low = 1.0e9;
   high = -1.0e9;
   while (timing_us_since(start) < duration_us) begin
@@ -89,6 +91,7 @@ task automatic loops_fill_window(int unsigned s, real duration_us, real every_us
     sum += fill;
     ratio_sum += ppm;
     reads++;
+    if (timing_abs(ppm) > loops_ratio_peak) loops_ratio_peak = timing_abs(ppm);
     if (fill < low) low = fill;
     if (fill > high) high = fill;
     wait_us(every_us);
@@ -208,6 +211,11 @@ task automatic loops_fill_end(string what, output real low, output real high,
         drift,
         LoopsRatioTolerancePpm + slope_ppm
         ));
+  // A ratio at its clamp means that the correction is still under way, since the clamp bounds its
+  // speed (the unit specification, Rate estimator), whatever the sampled FILL shows.
+  check(loops_ratio_peak < 999.0, $sformatf(
+        "%s: RATIO reaches %0.3f ppm in the last 10 ms, so the fill is still being corrected at the ratio clamp",
+        what, loops_ratio_peak));
   loops_check_fill_reads(LoopsFillStream, what);
   check(model_aligned[LoopsFillStream] && model_failures[LoopsFillStream] == 0, $sformatf(
         "%s: port %0d slipped or repeated a sample (%0d mismatches)",
@@ -893,7 +901,48 @@ endtask
 // shifted out, because with an update every frame its trim moves the ratio by about 190 ppm per
 // sample of fill error and would hide the timestamp loop.
 localparam real LoopsGlitchBoundPpm = 5.0;
-localparam int unsigned LoopsGlitches = 12;
+localparam int unsigned LoopsGlitches = 24;
+
+// Product jobs from a time on that carry no operands of a measurement which arrived before them,
+// with the period that the measurement carries. Jobs are served by slot, so any pending arrival
+// may match.
+function automatic int unsigned loops_unmatched_products(realtime from, output int unsigned jobs);
+  bmcr_loops_mon_pkg::product_t pending[$];
+  int unsigned unmatched;
+  int unsigned cursor;
+  int found;
+  unmatched = 0;
+  cursor = 0;
+  jobs = 0;
+  foreach (bmcr_loops_mon_pkg::issued_products[i]) begin
+    if (bmcr_loops_mon_pkg::issued_products[i].at < from) continue;
+    while (cursor < bmcr_loops_mon_pkg::expected_products.size() &&
+           bmcr_loops_mon_pkg::expected_products[cursor].at <=
+           bmcr_loops_mon_pkg::issued_products[i].at) begin
+      if (bmcr_loops_mon_pkg::expected_products[cursor].at >= from - 20_000.0 * SimPerLocalNs)
+        pending.push_back(bmcr_loops_mon_pkg::expected_products[cursor]);
+      cursor++;
+    end
+    jobs++;
+    found = -1;
+    foreach (pending[j])
+      if (found < 0 && pending[j].request == bmcr_loops_mon_pkg::issued_products[i].request)
+        found = j;
+    if (found >= 0) begin
+      pending.delete(found);
+    end else begin
+      unmatched++;
+      if (unmatched <= 3)
+        fail($sformatf(
+             "glitch_period: product job a=%0d b=%0d at %0t matches the period of no waiting measurement",
+             bmcr_loops_mon_pkg::issued_products[i].request.a,
+             bmcr_loops_mon_pkg::issued_products[i].request.b,
+             bmcr_loops_mon_pkg::issued_products[i].at
+             ));
+    end
+  end
+  return unmatched;
+endfunction
 
 bit loops_ratio_run;
 real loops_ratio_low[NumStreams];
@@ -939,7 +988,70 @@ task automatic loops_wclk_glitch(int unsigned bits, output realtime regular, out
   release wclk;
 endtask
 
-// three resampled streams with one-frame packets, so that every edge reports three measurements
+// U of each measurement of stream s from a time on, departure minus the overshoot at the frame
+// period of its arrival, minus due and CODEC_LATENCY, in ns. Returns the largest distance from the
+// first one, and lists the records around the largest step between two of them.
+function automatic real loops_offset_spread(int unsigned s, realtime from, string what);
+  longint units[$];
+  int index[$];
+  longint overshoot_units;
+  real worst;
+  real distance;
+  real step;
+  real worst_step;
+  int step_at;
+  bmcr_loops_mon_pkg::product_t expected;
+  foreach (bmcr_loops_mon_pkg::rate_records[i]) begin
+    if (bmcr_loops_mon_pkg::rate_records[i].at < from ||
+        bmcr_loops_mon_pkg::rate_records[i].meas.stream != StreamW'(s))
+      continue;
+    expected = bmcr_loops_mon_pkg::expected_products[i];
+    overshoot_units =
+        (longint'(expected.request.a) & 64'hff_ffff) * longint'(expected.request.b) >>> 13;
+    units.push_back(longint'(bmcr_loops_mon_pkg::rate_records[i].meas.departure -
+                             bmcr_loops_mon_pkg::rate_records[i].meas.due) - overshoot_units -
+                    (longint'($signed(global_cfg.codec_latency_ns)) <<< FracW));
+    index.push_back(i);
+  end
+  worst = 0.0;
+  worst_step = 0.0;
+  step_at = -1;
+  foreach (units[k]) begin
+    distance = real'(units[k] - units[0]) / 65536.0;
+    if (distance < 0.0) distance = -distance;
+    if (distance > worst) worst = distance;
+    if (k == 0) continue;
+    step = real'(units[k] - units[k-1]) / 65536.0;
+    if (step < 0.0) step = -step;
+    if (step > worst_step) begin
+      worst_step = step;
+      step_at = k;
+    end
+  end
+  note($sformatf("%s: stream %0d U moves by up to %0.1f ns from its first value over the glitches",
+                 what, s, worst));
+  if (worst <= 100.0) return worst;
+
+  // the records of the stream around the largest step
+  for (int k = step_at - 4; k <= step_at + 3; k++) begin
+    if (k < 0 || k >= units.size()) continue;
+    note($sformatf(
+         "%s: stream %0d measurement at %0t, due %0d ns, departure - due %0.1f ns, overshoot 0x%09h, U - first %0.1f ns",
+         what,
+         s,
+         bmcr_loops_mon_pkg::rate_records[index[k]].at,
+         bmcr_loops_mon_pkg::rate_records[index[k]].meas.due[TimeW-1:FracW],
+         real'(longint'(bmcr_loops_mon_pkg::rate_records[index[k]].meas.departure -
+                        bmcr_loops_mon_pkg::rate_records[index[k]].meas.due)) / 65536.0,
+         bmcr_loops_mon_pkg::rate_records[index[k]].meas.overshoot,
+         real'(units[k] - units[0]) / 65536.0
+         ));
+  end
+  return worst;
+endfunction
+
+// Three resampled streams of 16 channels with one-frame packets, so that every edge reports three
+// measurements while the resampler's jobs keep the multiplier busy and the product jobs wait.
 task automatic test_loops_glitch_period();
   localparam string What = "glitch_period";
   real took_us;
@@ -949,7 +1061,9 @@ task automatic test_loops_glitch_period();
   realtime regular;
   realtime glitch;
   int unsigned waiting;
-  int unsigned bits[$];
+  int unsigned jobs;
+  int unsigned unmatched;
+  realtime glitches_from;
   bit hit;
   watchdog_cycles = 64'd30_000_000;
   timing_defaults();
@@ -958,7 +1072,7 @@ task automatic test_loops_glitch_period();
   timing_reference(0, 2, 0, 192, 48, 250_000);
   port_mode[0] = PortUnchecked;
   for (int unsigned s = 1; s < NumStreams; s++) begin
-    stream_cfg[s] = stream_on(2, Rate48k, 512 * s, 128, 48, 1, 250_000);
+    stream_cfg[s] = stream_on(16, Rate48k, 2048 * s - 1536, 128, 48, 1, 250_000);
     talker_cfg[s] = talker_default(PayloadRandom, 1, 32'(rng.next()));
     talker_cfg[s].drift_ppm = -150.0 - 50.0 * real'(s);
     port_mode[s] = PortUnchecked;
@@ -987,15 +1101,16 @@ task automatic test_loops_glitch_period();
                    mean[s], loops_ratio_low[s], loops_ratio_high[s], loops_ratio_reads[s]));
   end
 
-  // glitches from 3 to 25 bit clocks after an edge, each followed by a quiet millisecond
+  // glitches from 3 to 26 bit clocks after an edge, each followed by a quiet half millisecond
+  glitches_from = $realtime;
   loops_ratio_clear();
   fork
     loops_ratio_watch(1, NumStreams - 1);
   join_none
   waiting = 0;
   for (int unsigned g = 0; g < LoopsGlitches; g++) begin
-    loops_wclk_glitch(3 + 2 * g, regular, glitch);
-    bits.push_back(3 + 2 * g);
+    loops_wclk_glitch(3 + g, regular, glitch);
+    note($sformatf("%s: glitch %0d bit clocks after the edge at %0t", What, 3 + g, regular));
 
     // glitches that found a measurement of their edge already at the estimator
     hit = 1'b0;
@@ -1004,7 +1119,7 @@ task automatic test_loops_glitch_period();
           bmcr_loops_mon_pkg::rate_records[i].at < glitch)
         hit = 1'b1;
     if (hit) waiting++;
-    wait_us(1_000.0);
+    wait_us(500.0);
   end
   wait_us(2_000.0);
   loops_ratio_run = 1'b0;
@@ -1013,7 +1128,16 @@ task automatic test_loops_glitch_period();
                  LoopsGlitches, waiting));
   check(waiting >= LoopsGlitches / 2, $sformatf(
         "%s: only %0d glitches came after a measurement of their edge", What, waiting));
+  unmatched = loops_unmatched_products(glitches_from, jobs);
+  note($sformatf("%s: %0d product jobs over the glitches, %0d without their measurement's period",
+                 What, jobs, unmatched));
+  check(jobs >= 1000, $sformatf("%s: only %0d product jobs over the glitches", What, jobs));
+  check(unmatched == 0, $sformatf(
+        "%s: %0d product jobs without the period of their measurement", What,
+        unmatched));
   for (int unsigned s = 1; s < NumStreams; s++) begin
+    if (loops_offset_spread(s, glitches_from, What) > 100.0)
+      fail($sformatf("%s: stream %0d has a measurement whose U lies more than 100 ns off", What, s));
     moved = loops_ratio_high[s] - mean[s];
     if (mean[s] - loops_ratio_low[s] > moved) moved = mean[s] - loops_ratio_low[s];
     note($sformatf(
@@ -1039,6 +1163,114 @@ task automatic test_loops_glitch_period();
   stop_talkers();
 endtask
 
+// A record keeps the role that its stream had when it was made, and one made before a change of
+// REF_SELECT and finished after it is dropped (the Beatrice-MCR unit specification, section
+// Scheduler, Measurement records). With one-frame packets both streams hold a record at every
+// moment, so the write always finds one of each.
+task automatic test_loops_ref_switch_records();
+  localparam string What = "ref_switch_records";
+  localparam real WindowUs = 5_000.0;
+  real took_us;
+  realtime written;
+  int unsigned ref_before;
+  int unsigned rate_before;
+  int unsigned ref_old_after;
+  int unsigned rate_new_after;
+  int unsigned ref_new_after;
+  int unsigned rate_old_after;
+  int unsigned ref_overshoot;
+  realtime first_ref;
+  realtime first_rate;
+  bmcr_loops_mon_pkg::record_t record;
+  watchdog_cycles = 64'd20_000_000;
+  timing_defaults();
+  stream_cfg[0] = stream_on(2, Rate48k, 0, 192, 48, 1, 250_000);
+  talker_cfg[0] = talker_default(PayloadRandom, 1, 32'(rng.next()));
+  talker_cfg[0].drift_ppm = -30.0;
+  port_mode[0] = PortUnchecked;
+  stream_cfg[1] = stream_on(2, Rate48k, 1024, 192, 48, 1, 250_000);
+  talker_cfg[1] = talker_default(PayloadRandom, 1, 32'(rng.next()));
+  talker_cfg[1].drift_ppm = 30.0;
+  port_mode[1] = PortUnchecked;
+  timing_silent_rest();
+  bmcr_loops_mon_pkg::clear();
+  bringup(0);
+  timing_clear_irq_status();
+  start_talkers(1'b0);
+  timing_watch_start();
+  timing_wait_lock(timing_enable_at, TimingLockLimitUs, What, took_us);
+  wait_us(2_000.0 + rng.uniform() * 100.0);
+
+  // the write that commits REF_SELECT
+  apb_write(RegCtrl, {26'd0, 2'd1, 4'd1});
+  apb_write(RegCommit, 32'h10);
+  written = $realtime;
+  wait_us(WindowUs);
+
+  ref_before = 0;
+  rate_before = 0;
+  ref_old_after = 0;
+  rate_new_after = 0;
+  ref_new_after = 0;
+  rate_old_after = 0;
+  ref_overshoot = 0;
+  first_ref = 0;
+  first_rate = 0;
+  foreach (bmcr_loops_mon_pkg::ref_records[i]) begin
+    record = bmcr_loops_mon_pkg::ref_records[i];
+    if (record.at <= written) begin
+      if (record.at > written - 200.0 * 1000.0 * SimPerLocalNs && record.meas.stream == 2'd0)
+        ref_before++;
+    end else if (record.meas.stream == 2'd0) begin
+      ref_old_after++;
+    end else if (record.meas.stream == 2'd1) begin
+      ref_new_after++;
+      if (first_ref == 0) first_ref = record.at;
+      if (record.meas.overshoot != '0) ref_overshoot++;
+    end
+  end
+  foreach (bmcr_loops_mon_pkg::rate_records[i]) begin
+    record = bmcr_loops_mon_pkg::rate_records[i];
+    if (record.at <= written) begin
+      if (record.at > written - 200.0 * 1000.0 * SimPerLocalNs && record.meas.stream == 2'd1)
+        rate_before++;
+    end else if (record.meas.stream == 2'd1) begin
+      rate_new_after++;
+    end else if (record.meas.stream == 2'd0) begin
+      rate_old_after++;
+      if (first_rate == 0) first_rate = record.at;
+    end
+  end
+  note($sformatf(
+       "%s: in the 200 us before the write %0d reference measurements of stream 0 and %0d rate measurements of stream 1",
+       What, ref_before, rate_before));
+  note($sformatf(
+       "%s: after it %0d reference measurements of stream 0, %0d rate measurements of stream 1, %0d reference measurements of stream 1 from %0.1f us and %0d rate measurements of stream 0 from %0.1f us",
+       What,
+       ref_old_after,
+       rate_new_after,
+       ref_new_after,
+       first_ref > 0 ? timing_us_between(written, first_ref) : -1.0,
+       rate_old_after,
+       first_rate > 0 ? timing_us_between(written, first_rate) : -1.0
+       ));
+  check(ref_before >= 5 && rate_before >= 5, $sformatf(
+        "%s: measurements of both streams were not flowing before the write", What));
+  check(ref_old_after == 0, $sformatf(
+        "%s: %0d measurements of the old reference reached the servo after the write", What,
+        ref_old_after));
+  check(rate_new_after == 0, $sformatf(
+        "%s: %0d measurements of the new reference reached the rate estimator after the write",
+        What, rate_new_after));
+  check(ref_new_after >= 100 && rate_old_after >= 100, $sformatf(
+        "%s: the streams' measurements did not resume in their new roles", What));
+  check(ref_overshoot == 0, $sformatf(
+        "%s: %0d reference measurements of stream 1 carry an overshoot, so they were made while it was resampled",
+        What, ref_overshoot));
+  timing_watch_run = 1'b0;
+  stop_talkers();
+endtask
+
 task automatic tests_loops_run(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1050,6 +1282,7 @@ task automatic tests_loops_run(input string name, output bit found);
     "lock_time_1ms_minus": test_loops_lock_1ms(-100.0);
     "ref_switch_200ppm": test_loops_ref_switch_200ppm();
     "glitch_period": test_loops_glitch_period();
+    "ref_switch_records": test_loops_ref_switch_records();
     default: found = 1'b0;
   endcase
 endtask
