@@ -259,59 +259,126 @@ module bmcr_rate_est
   assign theta_low  = {theta_current[HalfW-TrimShift-1:0], TrimShift'(0)};
   assign theta_high = HalfW'($signed(theta_current[HalfW-1:HalfW-TrimShift]));
 
+  // next state
+  seq_state_e state_next;
+
+  always_comb begin
+    state_next = state_q;
+    unique case (state_q)
+      SeqIdle: if (start) state_next = SeqRequest;
+      SeqRequest: if (prod_ready_i) state_next = SeqWait;
+      SeqWait: begin
+        if (prod_rsp_valid_i) begin
+          state_next = slot_overshoot_q[current_slot_q][ProdAW-1] ? SeqOvershootHigh : SeqUnderLow;
+        end
+      end
+      SeqOvershootHigh: state_next = SeqUnderLow;
+      SeqUnderLow: state_next = SeqLatencyLow;
+      SeqLatencyLow: state_next = first ? SeqUnderHigh : SeqOffsetLow;
+      SeqOffsetLow: state_next = SeqThetaLow;
+      SeqThetaLow: state_next = SeqUnderHigh;
+      SeqUnderHigh: state_next = SeqBorrowHigh;
+      SeqBorrowHigh: state_next = SeqLatencyHigh;
+      SeqLatencyHigh: state_next = first ? SeqFirst : SeqOffsetHigh;
+      SeqOffsetHigh: state_next = SeqThetaHigh;
+      SeqThetaHigh: state_next = SeqSaturate;
+      SeqSaturate: state_next = SeqGood;
+      SeqGood: state_next = SeqBad;
+      SeqBad: state_next = SeqFillIntegral;
+      SeqFillIntegral: state_next = SeqShiftFillIntegral;
+      SeqShiftFillIntegral: if (shift_count_q == '0) state_next = SeqTrim;
+      SeqTrim: state_next = SeqCheckTrim;
+      SeqCheckTrim: state_next = SeqClampTrim;
+      SeqClampTrim: state_next = SeqFillProportional;
+      SeqFillProportional: state_next = SeqShiftFillProportional;
+      SeqShiftFillProportional: if (shift_count_q == '0) state_next = SeqTheta;
+      SeqTheta: state_next = SeqCheckTheta;
+      SeqCheckTheta: state_next = SeqClampTheta;
+      SeqClampTheta: state_next = SeqNegateTheta;
+      SeqNegateTheta: state_next = SeqShiftIntegral;
+      SeqShiftIntegral: if (shift_count_q == '0) state_next = SeqIntegrate;
+      SeqIntegrate: state_next = SeqClampIntegral;
+      SeqClampIntegral: state_next = SeqShiftProportional;
+      SeqShiftProportional: if (shift_count_q == '0) state_next = SeqOutput;
+      SeqOutput: state_next = SeqWrite;
+      SeqWrite: state_next = SeqIdle;
+      SeqFirst: state_next = SeqIdle;
+      default: state_next = SeqIdle;
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q        <= SeqIdle;
       current_q      <= '0;
       current_slot_q <= '0;
     end else begin
-      unique case (state_q)
-        SeqIdle: begin
-          if (start) begin
-            state_q        <= SeqRequest;
-            current_q      <= slot_stream_q[pick];
-            current_slot_q <= pick;
-          end
-        end
-        SeqRequest: if (prod_ready_i) state_q <= SeqWait;
-        SeqWait: begin
-          if (prod_rsp_valid_i) begin
-            state_q <= slot_overshoot_q[current_slot_q][ProdAW-1] ? SeqOvershootHigh : SeqUnderLow;
-          end
-        end
-        SeqOvershootHigh: state_q <= SeqUnderLow;
-        SeqUnderLow: state_q <= SeqLatencyLow;
-        SeqLatencyLow: state_q <= first ? SeqUnderHigh : SeqOffsetLow;
-        SeqOffsetLow: state_q <= SeqThetaLow;
-        SeqThetaLow: state_q <= SeqUnderHigh;
-        SeqUnderHigh: state_q <= SeqBorrowHigh;
-        SeqBorrowHigh: state_q <= SeqLatencyHigh;
-        SeqLatencyHigh: state_q <= first ? SeqFirst : SeqOffsetHigh;
-        SeqOffsetHigh: state_q <= SeqThetaHigh;
-        SeqThetaHigh: state_q <= SeqSaturate;
-        SeqSaturate: state_q <= SeqGood;
-        SeqGood: state_q <= SeqBad;
-        SeqBad: state_q <= SeqFillIntegral;
-        SeqFillIntegral: state_q <= SeqShiftFillIntegral;
-        SeqShiftFillIntegral: if (shift_count_q == '0) state_q <= SeqTrim;
-        SeqTrim: state_q <= SeqCheckTrim;
-        SeqCheckTrim: state_q <= SeqClampTrim;
-        SeqClampTrim: state_q <= SeqFillProportional;
-        SeqFillProportional: state_q <= SeqShiftFillProportional;
-        SeqShiftFillProportional: if (shift_count_q == '0) state_q <= SeqTheta;
-        SeqTheta: state_q <= SeqCheckTheta;
-        SeqCheckTheta: state_q <= SeqClampTheta;
-        SeqClampTheta: state_q <= SeqNegateTheta;
-        SeqNegateTheta: state_q <= SeqShiftIntegral;
-        SeqShiftIntegral: if (shift_count_q == '0) state_q <= SeqIntegrate;
-        SeqIntegrate: state_q <= SeqClampIntegral;
-        SeqClampIntegral: state_q <= SeqShiftProportional;
-        SeqShiftProportional: if (shift_count_q == '0) state_q <= SeqOutput;
-        SeqOutput: state_q <= SeqWrite;
-        SeqWrite: state_q <= SeqIdle;
-        SeqFirst: state_q <= SeqIdle;
-        default: state_q <= SeqIdle;
-      endcase
+      state_q <= state_next;
+      if (start) begin
+        current_q      <= slot_stream_q[pick];
+        current_slot_q <= pick;
+      end
+    end
+  end
+
+  // The adder's operand selects are decoded from the next state into one-hot
+  // flops, because the state decode ahead of the carry chain missed the cycle.
+  typedef enum int unsigned {
+    AddOvershootHigh,
+    AddUnderLow,
+    AddLatencyLow,
+    AddOffsetLow,
+    AddThetaLow,
+    AddUnderHigh,
+    AddBorrowHigh,
+    AddLatencyHigh,
+    AddOffsetHigh,
+    AddThetaHigh,
+    AddFill,
+    AddTrim,
+    AddTheta,
+    AddClamp,
+    AddNegate,
+    AddIntegrate,
+    AddOutput,
+    AddFirst,
+    AddSteps
+  } add_step_e;
+
+  function automatic logic [AddSteps-1:0] add_decode(seq_state_e state);
+    logic [AddSteps-1:0] step;
+    step = '0;
+    unique case (state)
+      SeqOvershootHigh: step[AddOvershootHigh] = 1'b1;
+      SeqUnderLow: step[AddUnderLow] = 1'b1;
+      SeqLatencyLow: step[AddLatencyLow] = 1'b1;
+      SeqOffsetLow: step[AddOffsetLow] = 1'b1;
+      SeqThetaLow: step[AddThetaLow] = 1'b1;
+      SeqUnderHigh: step[AddUnderHigh] = 1'b1;
+      SeqBorrowHigh: step[AddBorrowHigh] = 1'b1;
+      SeqLatencyHigh: step[AddLatencyHigh] = 1'b1;
+      SeqOffsetHigh: step[AddOffsetHigh] = 1'b1;
+      SeqThetaHigh: step[AddThetaHigh] = 1'b1;
+      SeqFillIntegral, SeqFillProportional: step[AddFill] = 1'b1;
+      SeqTrim: step[AddTrim] = 1'b1;
+      SeqTheta: step[AddTheta] = 1'b1;
+      SeqClampTrim, SeqClampTheta: step[AddClamp] = 1'b1;
+      SeqNegateTheta: step[AddNegate] = 1'b1;
+      SeqIntegrate: step[AddIntegrate] = 1'b1;
+      SeqOutput: step[AddOutput] = 1'b1;
+      SeqFirst: step[AddFirst] = 1'b1;
+      default: ;
+    endcase
+    return step;
+  endfunction
+
+  logic [AddSteps-1:0] add_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      add_q <= '0;
+    end else begin
+      add_q <= add_decode(state_next);
     end
   end
 
@@ -383,81 +450,81 @@ module bmcr_rate_est
     operand_y = '0;
     subtract  = 1'b0;
     carry_in  = 1'b0;
-    unique case (state_q)
+    unique case (1'b1)
       // the multiplier read a as signed, so an overshoot of two samples or
       // more takes b * 2^24 back, shifted like the product
-      SeqOvershootHigh: begin
+      add_q[AddOvershootHigh]: begin
         operand_y = {frame, ProductHighShift'(0)};
       end
-      SeqUnderLow: begin
+      add_q[AddUnderLow]: begin
         operand_x = WorkW'(slot_low_q[current_slot_q]);
         operand_y = WorkW'(work_q[HalfW-1:0]);
         subtract  = 1'b1;
         carry_in  = 1'b1;
       end
-      SeqLatencyLow: begin
+      add_q[AddLatencyLow]: begin
         operand_x = WorkW'(work_q[HalfW-1:0]);
         operand_y = WorkW'(latency_low);
         subtract  = 1'b1;
         carry_in  = 1'b1;
       end
-      SeqOffsetLow: begin
+      add_q[AddOffsetLow]: begin
         operand_x = WorkW'(work_q[HalfW-1:0]);
         operand_y = WorkW'(offset_low_q[current_q]);
         subtract  = 1'b1;
         carry_in  = 1'b1;
       end
-      SeqThetaLow: begin
+      add_q[AddThetaLow]: begin
         operand_x = WorkW'(work_q[HalfW-1:0]);
         operand_y = WorkW'(theta_low);
         subtract  = 1'b1;
         carry_in  = 1'b1;
       end
-      SeqUnderHigh: begin
+      add_q[AddUnderHigh]: begin
         operand_x = WorkW'(slot_high_q[current_slot_q]);
         operand_y = WorkW'(overshoot_high_q);
         subtract  = 1'b1;
         carry_in  = chain_q[0];
       end
-      SeqBorrowHigh: begin
+      add_q[AddBorrowHigh]: begin
         operand_x = WorkW'(work_q[HalfW-1:0]);
         subtract  = 1'b1;
         carry_in  = !slot_borrow_q[current_slot_q];
       end
-      SeqLatencyHigh: begin
+      add_q[AddLatencyHigh]: begin
         operand_x = WorkW'(work_q[HalfW-1:0]);
         operand_y = WorkW'(latency_high);
         subtract  = 1'b1;
         carry_in  = chain_q[1];
       end
-      SeqOffsetHigh: begin
+      add_q[AddOffsetHigh]: begin
         operand_x = WorkW'(work_q[HalfW-1:0]);
         operand_y = WorkW'(offset_high_q[current_q]);
         subtract  = 1'b1;
         carry_in  = chain_q[2];
       end
-      SeqThetaHigh: begin
+      add_q[AddThetaHigh]: begin
         operand_x = WorkW'(work_q[HalfW-1:0]);
         operand_y = WorkW'(theta_high);
         subtract  = 1'b1;
         carry_in  = chain_q[3];
       end
-      SeqFillIntegral, SeqFillProportional: begin
+      add_q[AddFill]: begin
         operand_x = WorkW'(slot_fill_q[current_slot_q]);
         operand_y = WorkW'({stream_ctl_i[current_q].fill_target, FracW'(0)});
         subtract  = 1'b1;
         carry_in  = 1'b1;
       end
       // the fill integrator holds while it would push the ratio further into its clamp
-      SeqTrim: begin
+      add_q[AddTrim]: begin
         operand_x = WorkW'(trim_q[current_q]);
         operand_y = windup ? '0 : work_q;
       end
-      SeqTheta: begin
+      add_q[AddTheta]: begin
         operand_x = WorkW'(trim_q[current_q]);
         operand_y = work_q;
       end
-      SeqClampTrim, SeqClampTheta: begin
+      add_q[AddClamp]: begin
         if (over_q) begin
           operand_x = WorkW'(fill_limit);
         end else if (under_q) begin
@@ -467,21 +534,21 @@ module bmcr_rate_est
           carry_in  = 1'b1;
         end
       end
-      SeqNegateTheta: begin
+      add_q[AddNegate]: begin
         operand_x = '0;
         operand_y = work_q;
         subtract  = 1'b1;
         carry_in  = 1'b1;
       end
-      SeqIntegrate: begin
+      add_q[AddIntegrate]: begin
         operand_x = integral_wide;
         operand_y = windup ? '0 : work_q;
       end
-      SeqOutput: begin
+      add_q[AddOutput]: begin
         operand_x = integral_wide;
         operand_y = work_q;
       end
-      SeqFirst: begin
+      add_q[AddFirst]: begin
         operand_x = '0;
       end
       default: ;
@@ -897,6 +964,10 @@ module bmcr_rate_est
 
   a_slot_one_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(arrive_write));
+
+  // the registered operand selects follow the state
+  a_add_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) add_q == add_decode(state_q));
 
   // shifts end within their range
   a_shift_range :
