@@ -15,16 +15,16 @@ The constraints in ``syn/bmcr.sdc`` define the core clock at 2,604 ps and the bi
      - result
    * - standard cells outside the macros
      - fewer than 40,000
-     - 38,274, of them 212 clock gates
+     - 38,063, of them 212 clock gates
    * - multipliers
      - exactly 2
      - 2, both in the resampler
    * - worst setup slack, core clock
      - 0 ps or more
-     - 48 ps
+     - 38 ps
    * - worst setup slack, core clock, synthesis estimate of the layout
      - 0 ps or more
-     - 6 ps
+     - 10 ps
    * - worst setup slack, bit clock
      - 0 ps or more
      - 10,247 ps
@@ -32,7 +32,7 @@ The constraints in ``syn/bmcr.sdc`` define the core clock at 2,604 ps and the bi
      - 0 ps or more
      - 12,315 ps
 
-By unit the largest parts are the scheduler (10,281 cells), the ingress (5,695), the rate estimator (4,096), the resampler (3,325), the registers (3,199) and the four codec ports (3,903 together). The unit specification's area plan gives every unit's figure before and after the area work. The synthesis optimizes across units, so the worst path and its slack move from build to build by some tens of picoseconds when unrelated logic changes.
+By unit the largest parts are the scheduler (10,284 cells), the ingress (5,640), the rate estimator (4,198), the resampler (3,317), the registers (3,204) and the four codec ports (3,901 together). The unit specification's area plan gives every unit's figure before and after the area work. The synthesis optimizes across units, so the worst path and its slack move from build to build by some tens of picoseconds when unrelated logic changes.
 
 Layout
 ------

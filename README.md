@@ -81,9 +81,9 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | worst image, tones 1 to 20 kHz, ratio 1 +/- 200 ppm | -75 dB or below | -99.4 dB (20 kHz tone) | `make test TEST=unit_resampler_images_minus200`, `TEST=unit_resampler_images_plus200` |
 | jitter-buffer port, busy cycles a word-clock period at full load | mean at most 4,224 | mean 3,152, worst period 3,664 | `make test TEST=full_load` |
 | resampler issue cycles a period at full load | at most 6,144, at most 128 a job | mean 3,107, worst 3,454, worst job 128 | `make test TEST=full_load` |
-| standard cells outside the SRAM macros | fewer than 40,000 | 38,274 | `make synth` |
+| standard cells outside the SRAM macros | fewer than 40,000 | 38,063 | `make synth` |
 | multipliers in the Yosys statistics | exactly 2 | 2 | `make synth` |
-| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | 48 ps, and 6 ps in the synthesis estimate of the layout | `make synth` |
+| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | 38 ps, and 10 ps in the synthesis estimate of the layout | `make synth` |
 | worst setup slack, bit clock at 40,690 ps | 0 ps or more | 10,247 ps | `make synth` |
 | layout: unrouted nets, router DRC violations | none | 0 and 0, on the RTL before the rate estimator's clock gates | `make pnr` |
 | layout: worst setup slack, core clock, WC and BC | 0 ps or more | 288 ps and 933 ps, on the RTL before the rate estimator's clock gates | `make pnr` |
@@ -97,7 +97,7 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
-- Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 2,174 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,281 against 6,000).
+- Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 1,963 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,284 against 6,000).
 - `lock_time_1ms`, `lock_time_1ms_minus`, `unit_servo_lock_time_1ms`: with 1 ms packets and the reset acquisition gains the loop gain is too high (one measurement per eight ticks), the phase error swings by about +/-500 ns and no lock comes within 20 ms. Lock is now qualified over elapsed ticks, which the 1 ms case needed but which does not settle the loop; the best figure is still no lock within the tests' 40 ms wait.
 - `fill_offset_minus`: a fill error of ten samples is taken out at the slew of the clamped ratio, which needs at least 217 ms, but the test checks `FILL` 80 ms after the delay change, during the slew (10.0 to 11.0 samples under the target, `RATIO` at -997 ppm). `fill_offset` passes at seed 1 only because its check, also during the slew (`RATIO` at 985 ppm), reads a sampled `FILL` that lies on a step of `PACKET_FRAMES` within 2 samples of the target. A run of `fill_offset` with its check moved to 350 ms brought the mean `FILL` to 0.5 samples under the target, with single reads from 4.0 under to 1.0 over it, because the sampled `FILL` moves in steps of `PACKET_FRAMES` and the loop holds its mean between two steps.
 - The fill sample of a resampled stream (`FILL` and the fill loop's input) moves in steps of `PACKET_FRAMES`, because the timestamped index starts a packet and the commit index moves by whole packets. A `FILL_TARGET` between two steps is held only as the mean of the samples (the unit specification, Fill).
