@@ -214,9 +214,9 @@ The top-level loop tests give these results with seed 1, each measured by ``make
    * - ``lock_time_1ms``, ``lock_time_1ms_minus``
      - no lock within 40 ms. After the saturated slew the phase error swings by about +/-500 ns around zero, because with one measurement per 8 ticks the reset acquisition gains give g*Kp = 3.8.
    * - ``fill_offset``
-     - ``FILL`` 7.2 samples over the target after the delay change and 7.25 samples over it 80 ms later. ``FILL`` is sampled in the frame in which floor(x) reaches a packet's first index, so it moves in steps of ``PACKET_FRAMES`` and the trim of at most 1.57 samples cannot move it.
+     - ``FILL`` 7.1 samples over the target after the delay change and 1.0 to 2.0 samples over it 80 ms later, with ``RATIO`` still reaching the 1,000 ppm clamp in the last 10 ms. Ten samples need at least 217 ms at the clamp, so the check falls in the slew.
    * - ``fill_offset_minus``
-     - ``FILL`` 10.8 samples under the target after the delay change and 10.6 under it 80 ms later
+     - ``FILL`` 10.8 samples under the target after the delay change and 10.0 to 11.0 under it 80 ms later, with ``RATIO`` at the clamp
    * - ``meas_count_plus1000``
      - 3,123 measurements for 3,123 timestamps, 5 of them with an overshoot of one sample or more, none of two or more
 

@@ -99,7 +99,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 
 - Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 1,963 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,284 against 6,000).
 - `lock_time_1ms`, `lock_time_1ms_minus`, `unit_servo_lock_time_1ms`: with 1 ms packets and the reset acquisition gains the loop gain is too high (one measurement per eight ticks), the phase error swings by about +/-500 ns and no lock comes within 20 ms. Lock is now qualified over elapsed ticks, which the 1 ms case needed but which does not settle the loop; the best figure is still no lock within the tests' 40 ms wait.
-- `fill_offset_minus`: a fill error of ten samples is taken out at the slew of the clamped ratio, which needs at least 217 ms, but the test checks `FILL` 80 ms after the delay change, during the slew (10.0 to 11.0 samples under the target, `RATIO` at -997 ppm). `fill_offset` passes at seed 1 only because its check, also during the slew (`RATIO` at 985 ppm), reads a sampled `FILL` that lies on a step of `PACKET_FRAMES` within 2 samples of the target. A run of `fill_offset` with its check moved to 350 ms brought the mean `FILL` to 0.5 samples under the target, with single reads from 4.0 under to 1.0 over it, because the sampled `FILL` moves in steps of `PACKET_FRAMES` and the loop holds its mean between two steps.
+- `fill_offset`, `fill_offset_minus`: a fill error of ten samples is taken out at the slew of the clamped ratio, which needs at least 217 ms, but the tests check `FILL` 80 ms after the delay change, during the slew. `FILL` is then 1.0 to 2.0 samples over the target (`fill_offset`) or 10.0 to 11.0 under it (`fill_offset_minus`), and `RATIO` still reaches the clamp. A run of `fill_offset` with its check moved to 350 ms brought the mean `FILL` to 0.5 samples under the target, with single reads from 4.0 under to 1.0 over it, because the sampled `FILL` moves in steps of `PACKET_FRAMES` and the loop holds its mean between two steps.
 - The fill sample of a resampled stream (`FILL` and the fill loop's input) moves in steps of `PACKET_FRAMES`, because the timestamped index starts a packet and the commit index moves by whole packets. A `FILL_TARGET` between two steps is held only as the mean of the samples (the unit specification, Fill).
 - Mutants m15, m24, m39, m41 and m45 survive their tests and are not in CI. m24 is equivalent by reasoning but not proved, and m45 is left with one partition unproved by the equivalence checker.
 - `make coverage` is not in CI: the whole list under Verilator needs 40 minutes to two hours of CPU time, mainly because the top-level testbench simulates only 55 to 160 us a second there. The coverage figures above were measured in batches on the RTL before the area work and the fault fixes, not on this release's RTL, and the tests listed as known failures are not excused by the coverage runner.
