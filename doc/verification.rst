@@ -121,7 +121,7 @@ Tests
    * - ``fill_offset``, ``fill_offset_minus``
      - the network delay of a resampled stream's packets drops or rises by ten frames after its first measurement while the timestamps stay, with fill gains and trim limit written through ``FILL_SHIFTS`` and ``FILL_LIMIT``. After 80 ms ``FILL`` lies within +/-2 samples of the target, every ``FILL`` read equals the fill of the newest measurement record or of the one on its way, ``RATIO`` is at the talker's rate and no sample is played twice or skipped
    * - ``meas_count_plus1000``
-     - a 48 kHz resampled stream at +1,000 ppm with two-frame packets, so its timestamps lie two groups apart. Over 130 ms, from 25 ms after the stream starts, every timestamp gives exactly one measurement at the rate estimator's ``rate_meas_i``, matched to its packet by the due time, with an overshoot in [0, 2) samples, and the steps of floor(x) over a timestamped index give overshoots of one sample or more
+     - a 48 kHz resampled stream at +1,000 ppm with two-frame packets, so its timestamps lie two groups apart. Over 45 ms, which holds at least one step of floor(x) over a timestamped index, from 6 ms after lock, every timestamp gives exactly one measurement at the rate estimator's ``rate_meas_i``, matched to its packet by the due time, with an overshoot in [0, 2) samples, and the steps of floor(x) over a timestamped index give overshoots of one sample or more
    * - ``freq_limit_max``, ``freq_limit_max_minus``
      - ``FREQ_LIMIT`` written far above its largest value, with a reference talker 4,500 ppm fast or slow. The register reads as its largest value after whole-word and single-lane writes, the frequency word reaches that value and never passes it, and over 20 ms with the servo at the limit at least 100 reference measurements return and the servo never enters holdover
    * - ``unit_servo_*``

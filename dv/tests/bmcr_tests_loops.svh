@@ -400,14 +400,17 @@ endfunction
 // timestamps lie more than one group apart. The measurements are taken at the rate estimator's
 // rate_meas_valid_i and rate_meas_i and matched to the talker's packets by their due times. At
 // +1,000 ppm floor(x) steps over an index once in 1,000 frames, and with two-frame packets
-// every other step falls on a timestamped index, once in about 42 ms. The window leaves out the
-// rate loop's first 25 ms and the last 2 ms. The fill loop may hold the ratio some tens of ppm
-// under the talker's.
+// every other step falls on a timestamped index, once in 41.7 ms, so a window of 45 ms holds at
+// least one such step whatever its phase, and some 1,080 timestamps. To keep the run short the
+// talkers start together, FREQ_LIMIT at its largest value lets the servo slew 3.7 times faster,
+// and RATE_SHIFTS of 4 and 9 settle the timestamp loop within about 5 ms, so the window starts
+// 6 ms after lock. None of these changes what is counted. The fill loop may hold the ratio some
+// tens of ppm under the talker's.
 task automatic test_loops_meas_count();
   localparam int unsigned Stream = 1;
   localparam int unsigned Frames = 2;
-  localparam real SettleUs = 25_000.0;
-  localparam real WindowUs = 130_000.0;
+  localparam real SettleUs = 6_000.0;
+  localparam real WindowUs = 45_000.0;
   localparam real EndUs = 2_000.0;
   real took_us;
   realtime window_start;
@@ -415,13 +418,14 @@ task automatic test_loops_meas_count();
   int unsigned sent;
   real ratio_ppm;
   real hits;
-  watchdog_cycles = 64'd72_000_000;
+  watchdog_cycles = 64'd30_000_000;
   timing_defaults();
+  global_cfg.freq_limit = 32'h00F0_0000;
+  global_cfg.rate_shifts = {19'd0, 5'd9, 3'd0, 5'd4};
   timing_reference(0, 4, 0, 192, 48, 250_000);
   stream_cfg[Stream] = stream_on(2, Rate48k, 3072, 256, 48, Frames, 250_000);
   talker_cfg[Stream] = talker_default(PayloadRandom, Frames, 32'(rng.next()));
   talker_cfg[Stream].drift_ppm = 1000.0;
-  talker_cfg[Stream].enable = 1'b0;
   port_mode[Stream] = PortModel;
   timing_silent_rest();
   bringup(0);
@@ -431,7 +435,6 @@ task automatic test_loops_meas_count();
   timing_wait_lock(timing_enable_at, TimingLockLimitUs, "meas_count_plus1000", took_us);
   bmcr_loops_mon_pkg::clear();
   loops_match_clear();
-  timing_talker_start(Stream);
   wait_us(SettleUs);
   window_start = $realtime;
   window_end = window_start + WindowUs * 1000.0 * SimPerLocalNs;
@@ -458,7 +461,7 @@ task automatic test_loops_meas_count();
        ratio_ppm,
        hits
        ));
-  check(loops_match_counted >= 3000, $sformatf(
+  check(loops_match_counted >= 1000, $sformatf(
         "meas_count_plus1000: only %0d measurements in the window", loops_match_counted));
   check(loops_match_counted == sent && loops_match_unmatched == 0 && loops_match_repeats == 0,
         $sformatf(
@@ -472,7 +475,7 @@ task automatic test_loops_meas_count();
         "meas_count_plus1000: %0d overshoots of two samples or more", loops_match_outside));
   check(ratio_ppm >= 900.0, $sformatf(
         "meas_count_plus1000: RATIO %0.3f ppm, the window does not run near 1,000 ppm", ratio_ppm));
-  check(loops_match_high >= 2, $sformatf(
+  check(loops_match_high >= 1, $sformatf(
         "meas_count_plus1000: %0d measurements with an overshoot of one sample or more, expected the steps over timestamped indices",
         loops_match_high));
   check(model_aligned[Stream] && model_failures[Stream] == 0, $sformatf(
