@@ -246,7 +246,7 @@ The period rule of the codec ports, the clock gates of the ports and the registe
    * - C3
      - The rate estimator takes the frame period when a measurement starts, up to 300 cycles after the report, so a glitch edge in between gives a wrong frame period for the overshoot.
      - minor
-     - The estimator takes the frame period and the stream's rate in the cycle in which the measurement arrives and keeps them in the measurement's slot.
+     - Each measurement record carries the period that ended at its report's edge, and the estimator forms the frame period from it with the stream's rate taken when the measurement arrives, so an edge between the report and the start of the measurement changes nothing.
      - ``unit_rate_period_held``, ``glitch_period``
    * - C4
      - A ``FREQ_LIMIT`` above about 3,906 ppm lets the servo drive the word clock so far that no period passes the scheduler's check, and no measurement returns.

@@ -29,7 +29,7 @@ Beatrice-MCR is a synchronous audio networking listener block in SystemVerilog. 
 - Late, missing, discontinuous, malformed and overrunning packets are dropped, zero-filled or resynchronized as the interface specifies, and counted. Two gaps closer than the mute ramp share one ramp.
 - One single-port jitter-buffer RAM of 12,288 words, partitioned into per-channel rings, with a first valid index so that a stream never plays unwritten words.
 - Media clock servo: a type-II PI loop from the reference stream's phase error to a 32-bit frequency word every 125 us, with acquisition and tracking gains scaled to the packet interval, anti-windup, lock qualified over elapsed ticks, holdover and realignment.
-- Rate estimator: a timestamp loop and a slower fill loop per resampled stream, ratio clamped to 1 +/- 1,000 ppm, starting at equilibrium. The fill is sampled once per measurement, and the loop and the `FILL` register use the same sample.
+- Rate estimator: a timestamp loop and a slower fill loop per resampled stream, ratio clamped to 1 +/- 1,000 ppm, starting at equilibrium. The fill loop may move a stream against its presentation times by up to `FILL_LIMIT` (2.56 ms at reset) to hold its ring at the target. The fill is sampled once per measurement, and the loop and the `FILL` register use the same sample.
 - Polyphase resampler with 64 taps, 128 phases and linear interpolation between phases, from a symmetric 8,193-point prototype stored as 4,096 coefficient and delta pairs.
 - Four TDM ports at 48, 96 or 192 kHz with 32-bit slots on a 24.576 MHz bit clock. A word-clock period of the wrong length costs only the group it cuts, and later groups leave at their own edges.
 - APB4 registers with shadowed per-stream configuration, a commit whose partition check never leaves two enabled rings on one word (a refused stream is stopped and its reason is readable), status, counters and interrupts. The C header is `sw/bmcr_regs.h`.
@@ -85,9 +85,9 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | worst image, tones 1 to 20 kHz, ratio 1 +/- 200 ppm | -75 dB or below | -99.4 dB (20 kHz tone) | `make test TEST=unit_resampler_images_minus200`, `TEST=unit_resampler_images_plus200` |
 | jitter-buffer port, busy cycles a word-clock period at full load | mean at most 4,224 | mean 3,152, worst period 3,664 | `make test TEST=full_load` |
 | resampler issue cycles a period at full load | at most 6,144, at most 128 a job | mean 3,107, worst 3,454, worst job 128 | `make test TEST=full_load` |
-| standard cells outside the SRAM macros | fewer than 40,000 | 38,274 | `make synth` |
+| standard cells outside the SRAM macros | fewer than 40,000 | 38,063 | `make synth` |
 | multipliers in the Yosys statistics | exactly 2 | 2 | `make synth` |
-| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | 48 ps, and 6 ps in the synthesis estimate of the layout | `make synth` |
+| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | 38 ps, and 10 ps in the synthesis estimate of the layout | `make synth` |
 | worst setup slack, bit clock at 40,690 ps | 0 ps or more | 10,247 ps | `make synth` |
 | layout: unrouted nets, router DRC violations | none | 0 and 0 | `make pnr` |
 | layout: worst setup slack, core clock, WC and BC | 0 ps or more | 288 ps and 933 ps | `make pnr` |
@@ -104,7 +104,7 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 
-- Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 2,174 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,281 against 6,000).
+- Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 1,963 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,284 against 6,000).
 - Servo lock margin with 1 ms packets: over the half frame of starting errors the unit test's worst lock is 16.0 ms after the first tick, and a fixed-point model gives 17.0 ms when every word takes effect one tick after its measurement. With the 2.3 ms that the reference takes to start playing after the enable, little of the 20 ms target is left. A 100 ppm frequency step after lock peaks at 88 to 100 ns of phase error with 1 ms packets in the same model.
 - Servo gear change at unlock: the integrator takes `I + P_old - P_new` with the unclamped proportional terms, so an unlock from a large error (a phase step of some microseconds) sets it to the opposite limit. In a fixed-point model of a 5 us phase step this delays the relock by 0.9 ms.
 - Servo before holdover: the last word, proportional term included, is held for `HOLDOVER_TICKS` (10 ms) after the reference is lost, which with the tracking gains is about 1 ppm per ns of the last phase error. The first update after holdover or after a late first measurement uses the gains for 24 ticks or more, which are far smaller.
