@@ -121,7 +121,7 @@ Tests
    * - ``fill_offset``, ``fill_offset_minus``
      - the network delay of a resampled stream's packets drops or rises by ten frames after its first measurement while the timestamps stay, with fill gains and trim limit written through ``FILL_SHIFTS`` and ``FILL_LIMIT``. After 80 ms ``FILL`` lies within +/-2 samples of the target, every ``FILL`` read equals the fill of the newest measurement record or of the one on its way, ``RATIO`` is at the talker's rate and no sample is played twice or skipped
    * - ``meas_count_plus1000``
-     - a 48 kHz resampled stream at +1,000 ppm with two-frame packets, so its timestamps lie two groups apart. Over 45 ms, which holds at least one step of floor(x) over a timestamped index, from 6 ms after lock, every timestamp gives exactly one measurement at the rate estimator's ``rate_meas_i``, matched to its packet by the due time, with an overshoot in [0, 2) samples, and the steps of floor(x) over a timestamped index give overshoots of one sample or more
+     - a 48 kHz resampled stream at +1,000 ppm with two-frame packets, so its timestamps lie two groups apart. Over 48 ms, which holds at least one step of floor(x) over a timestamped index, from 6 ms after lock, every timestamp gives exactly one measurement at the rate estimator's ``rate_meas_i``, matched to its packet by the due time, with an overshoot in [0, 2) samples, and the steps of floor(x) over a timestamped index give overshoots of one sample or more
    * - ``freq_limit_max``, ``freq_limit_max_minus``
      - ``FREQ_LIMIT`` written far above its largest value, with a reference talker 4,500 ppm fast or slow. The register reads as its largest value after whole-word and single-lane writes, the frequency word reaches that value and never passes it, and over 20 ms with the servo at the limit at least 100 reference measurements return and the servo never enters holdover
    * - ``unit_servo_*``
@@ -224,7 +224,7 @@ The top-level loop tests give these results with seed 1, each measured by ``make
    * - ``fill_offset_minus``
      - ``FILL`` 10.8 samples under the target after the delay change and 10.0 to 11.0 under it 80 ms later, with ``RATIO`` at -997 ppm
    * - ``meas_count_plus1000``
-     - 3,123 measurements for 3,123 timestamps
+     - 1,153 measurements for 1,153 timestamps, one with an overshoot of one sample or more, none of two or more
    * - ``ref_switch_200ppm``
      - first measurement of the new reference 3.6 ns early, lock 22 ticks after the change of reference, at the tick at which the good run from the change reaches ``LOCK_COUNT``, and a worst departure of 4.5 ns over the 10 ms after lock
    * - ``glitch_period``

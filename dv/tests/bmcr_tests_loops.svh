@@ -400,8 +400,9 @@ endfunction
 // timestamps lie more than one group apart. The measurements are taken at the rate estimator's
 // rate_meas_valid_i and rate_meas_i and matched to the talker's packets by their due times. At
 // +1,000 ppm floor(x) steps over an index once in 1,000 frames, and with two-frame packets
-// every other step falls on a timestamped index, once in 41.7 ms, so a window of 45 ms holds at
-// least one such step whatever its phase, and some 1,080 timestamps. To keep the run short the
+// every other step falls on a timestamped index, once in 41.7 ms, and once in 46.3 ms at the
+// 900 ppm that the test still accepts, so a window of 48 ms holds at least one such step whatever
+// its phase, and some 1,150 timestamps. To keep the run short the
 // talkers start together, FREQ_LIMIT at its largest value lets the servo slew 3.7 times faster,
 // and RATE_SHIFTS of 4 and 9 settle the timestamp loop within about 5 ms, so the window starts
 // 6 ms after lock. None of these changes what is counted. The fill loop may hold the ratio some
@@ -410,7 +411,7 @@ task automatic test_loops_meas_count();
   localparam int unsigned Stream = 1;
   localparam int unsigned Frames = 2;
   localparam real SettleUs = 6_000.0;
-  localparam real WindowUs = 45_000.0;
+  localparam real WindowUs = 48_000.0;
   localparam real EndUs = 2_000.0;
   real took_us;
   realtime window_start;
