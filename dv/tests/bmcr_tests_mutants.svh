@@ -1,5 +1,5 @@
-// directed tests: stale_at_ring_depth, overrun_first_frame, fill_register, runtime_commit,
-// lost_group_skip, reset_edges
+// directed tests: stale_at_ring_depth, overrun_first_frame, gap_at_ring_depth, fill_register,
+// runtime_commit, lost_group_skip, reset_edges, negative_gap_silence, fill_at_tap_window
 
 localparam real MutantsFrameNs = 1.0e9 / 48_000.0;
 localparam real MutantsSlackNs = 300.0;
@@ -780,6 +780,373 @@ task automatic test_reset_edges();
   end
 endtask
 
+// the integrity code inverted, so that every sample is negative
+function automatic logic [SampleW-1:0] mutants_negative(int unsigned s, int unsigned channel,
+                                                        logic [IndexW-1:0] index);
+  return ~sample_code(s, channel, index);
+endfunction
+
+// six-frame packets of the negative code for the first streams at the same indices, each sent
+// lead_frames before its due time
+task automatic mutants_send_negative(logic [IndexW-1:0] start, logic [63:0] base_ns,
+                                     inout int unsigned sent, input int unsigned stop_at,
+                                     input int unsigned lead_frames, input int unsigned streams = 2);
+  bmcr_packet packet;
+  logic [63:0] pres_ns;
+  real frame_ns;
+  frame_ns = 1.0e9 / real'(rate_hz(stream_cfg[0].rate));
+  while (sent < stop_at) begin
+    pres_ns = base_ns + 64'($rtoi(real'(sent) * frame_ns));
+    if (local_ns_now() + 64'($rtoi(real'(lead_frames) * frame_ns)) >=
+        pres_ns + 64'(stream_cfg[0].latency_ns)) begin
+      for (int unsigned s = 0; s < streams; s++) begin
+        packet = errors_packet(s, start + sent, 6, 2, pres_ns);
+        foreach (packet.beats[b]) packet.beats[b] = ~packet.beats[b];
+        errors_send(packet);
+      end
+      sent += 6;
+    end else begin
+      wait_us(frame_ns / 1000.0);
+    end
+  end
+endtask
+
+// mute shift at which a frame plays the negative code of an index, -1 when none fits
+function automatic int mutants_negative_shift(bmcr_codec_frame frame, logic [IndexW-1:0] index);
+  bit fits;
+  for (int unsigned k = 0; k <= MuteShift; k++) begin
+    fits = 1'b1;
+    for (int unsigned c = 0; c < stream_cfg[0].channels; c++)
+    fits &= frame.sample(c) == mute(mutants_negative(0, c, index), k);
+    if (fits) return k;
+  end
+  return -1;
+endfunction
+
+// negative_gap_silence: a reference and a resampled stream of negative samples, each with two
+// gaps of six frames, six frames apart, which merge. On the reference every frame plays its own
+// index at one mute step, the last step being zero, the frames from the first gap to the end of
+// the second are silent with the audio received between them, and full level comes back after
+// the ramp. The resampled stream reads the 18 positions from the first gap to the end of the
+// second at the last step, so it plays at least 17 silent frames in a row.
+task automatic test_negative_gap_silence();
+  logic [IndexW-1:0] start;
+  logic [IndexW-1:0] gap_start;
+  logic [IndexW-1:0] gap_end;
+  logic [IndexW-1:0] index;
+  logic [IndexW-1:0] offset;
+  logic [SampleW-1:0] code;
+  logic [63:0] base_ns;
+  bmcr_codec_frame frame;
+  int unsigned sent;
+  int unsigned first;
+  int unsigned checked;
+  int unsigned silent;
+  int unsigned resampled_first;
+  int unsigned run;
+  int unsigned longest;
+  int shift;
+  bit found;
+  watchdog_cycles = 64'd4_000_000;
+  stream_cfg[0]   = stream_on(2, Rate48k, 0, 192, 0, 6, 1_000_000);
+  stream_cfg[1]   = stream_on(2, Rate48k, 1024, 192, 48, 6, 1_000_000);
+  for (int unsigned s = 0; s < NumStreams; s++) port_mode[s] = s < 2 ? PortUnchecked : PortSilent;
+  errors_model.reset();
+  errors_bringup(0);
+  errors_feed_start();
+  start   = 32'(rng.next());
+  base_ns = local_ns_now() + 64'd100_000;
+  sent    = 0;
+  mutants_send_negative(start, base_ns, sent, 120, 40);
+  errors_expect_state(0, StPlaying, "before the gaps");
+  errors_expect_state(1, StPlaying, "before the gaps");
+  errors_clear_all();
+  resampled_first = codec_log[1].size();
+
+  // gap, six frames of audio, gap
+  gap_start = start + sent;
+  sent += 6;
+  mutants_send_negative(start, base_ns, sent, sent + 6, 40);
+  sent += 6;
+  gap_end = start + sent;
+  mutants_send_negative(start, base_ns, sent, sent + 90, 40);
+  wait_us(1200.0);
+  errors_expect_ingress("after the gaps");
+  mutants_expect_counts(0, 0, 2, 0, "after the gaps");
+  mutants_expect_counts(1, 0, 2, 0, "after the gaps");
+
+  // the longest run of silent frames of the resampled stream
+  run = 0;
+  longest = 0;
+  for (int unsigned j = resampled_first; j < codec_log[1].size(); j++) begin
+    run = errors_frame_silent(codec_log[1][j]) ? run + 1 : 0;
+    if (run > longest) longest = run;
+  end
+  note($sformatf("negative_gap_silence: port 1 plays %0d silent frames in a row", longest));
+  check(longest >= 17, $sformatf(
+        "negative_gap_silence: port 1 plays at most %0d silent frames in a row around the gaps",
+        longest));
+
+  // the index of every frame, from the last full-level frame 30 to 60 frames before the gaps
+  found = 1'b0;
+  foreach (codec_log[0][j]) begin
+    frame = codec_log[0][j];
+    code  = ~frame.sample(0);
+    if (frame.bits != BitsPerPeriod || !code_matches(code, 0, 0)) continue;
+    index = start + IndexW'(16'(code[15:0] - start[15:0]));
+    if ($signed(index - gap_start) < -30 && $signed(index - gap_start) >= -60 &&
+        mutants_negative_shift(frame, index) == 0) begin
+      offset = index - IndexW'(frame.number);
+      first  = j;
+      found  = 1'b1;
+    end
+  end
+  check(found, "negative_gap_silence: no full-level frame 30 to 60 frames before the gaps");
+  if (!found) return;
+
+  checked = 0;
+  silent  = 0;
+  for (int unsigned j = first; j < codec_log[0].size(); j++) begin
+    frame = codec_log[0][j];
+    index = offset + IndexW'(frame.number);
+    if ($signed(index - gap_end) >= 60) break;
+    checked++;
+    check(frame.bits == BitsPerPeriod, $sformatf(
+          "negative_gap_silence: port 0 frame %0d has %0d bits", frame.number, frame.bits));
+    if ($signed(index - gap_start) >= 0 && $signed(index - gap_end) < 0) begin
+      check(errors_frame_silent(frame), $sformatf(
+            "negative_gap_silence: port 0 frame %0d plays 0x%06h at index %0d, inside the merged gaps",
+            frame.number, frame.sample(0), int'(index - gap_start)));
+      silent++;
+      continue;
+    end
+    shift = mutants_negative_shift(frame, index);
+    check(shift >= 0, $sformatf(
+          "negative_gap_silence: port 0 frame %0d plays 0x%06h, no mute step of index %0d (0x%06h)",
+          frame.number, frame.sample(0), int'(index - gap_start), mutants_negative(0, 0, index)));
+    if ($signed(index - gap_end) >= int'(MuteShift) + 2) begin
+      check(shift == 0, $sformatf(
+            "negative_gap_silence: port 0 index %0d after the gaps at mute shift %0d",
+            int'(index - gap_end), shift));
+    end
+  end
+  check(checked >= 108 && silent == 18, $sformatf(
+        "negative_gap_silence: %0d frames checked, %0d silent inside the gaps, expected 18",
+        checked, silent));
+endtask
+
+// fill_at_tap_window: a resampled stream whose fill target of 33 samples puts its newest tap,
+// floor(x) + 32, exactly one index below the commit index. One-frame packets are sent in the
+// middle of every word-clock period, so every frame is prepared with the commit index one
+// packet on and the same fill, and no tap reaches the commit index: no UNDERRUN.
+task automatic test_fill_at_tap_window();
+  logic [IndexW-1:0] start;
+  logic [63:0] base_ns;
+  logic [31:0] data;
+  bmcr_codec_frame frame;
+  int unsigned window;
+  int unsigned audible;
+  real fill;
+  watchdog_cycles = 64'd4_000_000;
+  stream_cfg[1] = stream_on(2, Rate48k, 0, 192, 33, 1, 250_000);
+  for (int unsigned s = 0; s < NumStreams; s++) port_mode[s] = s == 1 ? PortUnchecked : PortSilent;
+  // the synthesizer keeps its rate, so every packet lands at the same point of its period
+  synth_follow = 1'b0;
+  bringup(0);
+  clear_events();
+  start   = 32'(rng.next());
+  base_ns = local_ns_now();
+  window  = 0;
+  for (int unsigned n = 0; n < 160; n++) begin
+    @(posedge wclk);
+    wait_us(MutantsFrameNs / 2000.0);
+    errors_send(errors_packet(1, start + n, 1, 2, base_ns + 64'($rtoi(real'(n) * MutantsFrameNs))));
+    if (n < 40) continue;
+    apb_read(stream_reg(1, RegFill), data);
+    fill = real'($signed(data)) / 65536.0;
+    check(fill > 32.0 && fill < 34.0, $sformatf(
+          "fill_at_tap_window: FILL %0.4f samples at packet %0d, fill target 33", fill, n));
+    if (fill <= 33.0) window++;
+  end
+  errors_expect_state(1, StPlaying, "with its newest tap below the commit index");
+  expect_events(1, '0, 32'd1 << EvUnderrun, "newest tap one index below the commit index");
+  check(window > 0, "fill_at_tap_window: FILL never showed the newest tap at the commit index - 1");
+  audible = 0;
+  for (int unsigned j = codec_log[1].size() - 20; j < codec_log[1].size(); j++) begin
+    if (!errors_frame_silent(codec_log[1][j])) audible++;
+  end
+  check(audible == 20, $sformatf("fill_at_tap_window: %0d of the last 20 frames audible", audible));
+  note($sformatf("fill_at_tap_window: FILL at 33 samples or just below in %0d of 120 reads",
+                 window));
+endtask
+
+// missed_group_record: a 16-channel reference with a timestamp in every frame, so that every
+// group it produces records a measurement. An edge 400 bit clocks after a regular one, with the
+// synthesizer going on from it, cuts the group in play short, so the group of the new period is
+// lost and gives no record. Every later measurement is the departure error of a sample that
+// played, which the moved edge has made 112 bit clocks early, so SERVO_PHASE_ERROR stays
+// between that shift and zero, with a margin of 1 us either way.
+task automatic test_missed_group_record();
+  logic [LocalTimeW-1:0] regular_edge;
+  logic [LocalTimeW-1:0] moved_edge;
+  logic [31:0] data;
+  real error_ns;
+  real low_ns;
+  real high_ns;
+  real limit_ns;
+  real took_us;
+  watchdog_cycles = 64'd12_000_000;
+  timing_defaults();
+  timing_reference(0, 16, 0, 192, 48, 400_000);
+  talker_cfg[0] = talker_default(PayloadCode, 1, 32'(rng.next()));
+  timing_silent_rest();
+  bringup(0);
+  start_talkers(1'b0);
+  timing_watch_start();
+  timing_wait_lock(timing_enable_at, TimingLockLimitUs, "missed_group_record", took_us);
+  wait_us(1000.0);
+  clear_events();
+  review_move_edge(-112, 1'b0, 4'b0001, regular_edge, moved_edge);
+  limit_ns = 112.0 * bclk_period_ns() + 1000.0;
+  low_ns = 0.0;
+  high_ns = 0.0;
+  for (int unsigned k = 0; k < 200; k++) begin
+    apb_read(RegServoPhaseError, data);
+    error_ns = real'($signed(data)) / 65536.0;
+    if (error_ns < low_ns) low_ns = error_ns;
+    if (error_ns > high_ns) high_ns = error_ns;
+    check(error_ns > -limit_ns && error_ns < 1000.0, $sformatf(
+          "missed_group_record: SERVO_PHASE_ERROR %0.1f ns %0.1f us after the moved edge", error_ns,
+          local_diff_ns(local_at_now(), moved_edge) / 1000.0));
+    wait_us(5.0);
+  end
+  apb_read(stream_reg(0, RegEvents), data);
+  check(data[EvGroupMissed] && data[EvPortUnderrun], $sformatf(
+        "missed_group_record: EVENTS 0x%03h, expected GROUP_MISSED and PORT_UNDERRUN", data));
+  note($sformatf("missed_group_record: SERVO_PHASE_ERROR from %0.1f to %0.1f ns after the edge",
+                 low_ns, high_ns));
+  timing_watch_run = 1'b0;
+  stop_talkers();
+endtask
+
+// negative_realign: a 192 kHz reference of negative samples whose timestamps move 30 us later
+// while it plays, so that the servo realigns it. Its mute shift moves by one step a frame and
+// never rests below 24, and the negative code plays as -1 at shift 23 only, so no two frames in
+// a row play -1.
+task automatic test_negative_realign();
+  logic [IndexW-1:0] start;
+  logic [63:0] base_ns;
+  bmcr_codec_frame frame;
+  int unsigned sent;
+  int unsigned first;
+  int unsigned repeats;
+  int unsigned silent;
+  int unsigned audible;
+  bit previous;
+  bit current;
+  watchdog_cycles = 64'd6_000_000;
+  stream_cfg[0]   = stream_on(2, Rate192k, 0, 384, 0, 6, 500_000);
+  for (int unsigned s = 0; s < NumStreams; s++) port_mode[s] = s == 0 ? PortUnchecked : PortSilent;
+  errors_model.reset();
+  errors_bringup(0);
+  errors_feed_start();
+  start   = 32'(rng.next());
+  base_ns = local_ns_now() + 64'd100_000;
+  sent    = 0;
+  mutants_send_negative(start, base_ns, sent, 480, 40, 1);
+  errors_expect_state(0, StPlaying, "before the timestamps move");
+  first = codec_log[0].size();
+  base_ns = base_ns + 64'd30_000;
+  mutants_send_negative(start, base_ns, sent, sent + 960, 40, 1);
+  wait_us(800.0);
+  errors_expect_state(0, StPlaying, "after the timestamps moved");
+
+  repeats = 0;
+  silent = 0;
+  audible = 0;
+  previous = 1'b0;
+  for (int unsigned j = first; j < codec_log[0].size(); j++) begin
+    frame = codec_log[0][j];
+    current = frame.sample(0) == '1 && frame.sample(1) == '1;
+    if (current && previous) begin
+      repeats++;
+      if (repeats == 1)
+        check(0, $sformatf("negative_realign: port 0 frames %0d and %0d both play -1",
+                           frame.number - 1, frame.number));
+    end
+    previous = current;
+    if (errors_frame_silent(frame)) silent++;
+    else if (silent > 0) audible++;
+  end
+  check(silent > 0 && audible > 0, $sformatf(
+        "negative_realign: %0d silent frames and %0d audible frames after them, no realignment",
+        silent, audible));
+  note($sformatf("negative_realign: %0d silent frames, %0d frames pairs at -1", silent, repeats));
+endtask
+
+// negative_start_in_gap: a reference of negative samples whose second packet is missing, so
+// that the gap is recorded while the stream aligns. The stream starts playing at the first
+// packet's index, inside the 24 frames before the gap, so it stays silent up to the gap's end
+// and ramps up from there: the first audible frame plays -1 (the negative code at shift 23),
+// and no two frames in a row play -1.
+task automatic test_negative_start_in_gap();
+  logic [IndexW-1:0] start;
+  logic [63:0] base_ns;
+  logic [63:0] due_ns;
+  bmcr_codec_frame frame;
+  int unsigned sent;
+  int unsigned first;
+  int unsigned audible;
+  int unsigned repeats;
+  bit previous;
+  bit current;
+  watchdog_cycles = 64'd4_000_000;
+  stream_cfg[0]   = stream_on(2, Rate48k, 0, 192, 0, 6, 1_000_000);
+  for (int unsigned s = 0; s < NumStreams; s++) port_mode[s] = s == 0 ? PortUnchecked : PortSilent;
+  errors_model.reset();
+  errors_bringup(0);
+  errors_feed_start();
+  start   = 32'(rng.next());
+  base_ns = local_ns_now() + 64'd100_000;
+  due_ns  = base_ns + 64'(stream_cfg[0].latency_ns);
+  first   = codec_log[0].size();
+
+  // the first packet, a gap of six frames, then the stream in sequence
+  sent    = 0;
+  mutants_send_negative(start, base_ns, sent, 6, 40, 1);
+  sent = 12;
+  mutants_send_negative(start, base_ns, sent, 42, 40, 1);
+  while (local_ns_now() < due_ns + 64'($rtoi(3.0 * MutantsFrameNs))) wait_us(2.0);
+  errors_expect_state(0, StPlaying, "three frames after the first index is due");
+  mutants_send_negative(start, base_ns, sent, 120, 40, 1);
+  wait_us(1200.0);
+  errors_expect_ingress("after the gap");
+  mutants_expect_counts(0, 0, 1, 0, "after the gap");
+
+  audible  = 0;
+  repeats  = 0;
+  previous = 1'b0;
+  for (int unsigned j = first; j < codec_log[0].size(); j++) begin
+    frame   = codec_log[0][j];
+    current = frame.sample(0) == '1 && frame.sample(1) == '1;
+    if (audible == 0 && !errors_frame_silent(frame)) begin
+      check(current, $sformatf(
+            "negative_start_in_gap: the first audible frame %0d plays 0x%06h, not -1 of a ramp",
+            frame.number, frame.sample(0)));
+    end
+    if (!errors_frame_silent(frame)) audible++;
+    if (current && previous) begin
+      repeats++;
+      if (repeats == 1)
+        check(0, $sformatf("negative_start_in_gap: port 0 frames %0d and %0d both play -1",
+                           frame.number - 1, frame.number));
+    end
+    previous = current;
+  end
+  check(audible >= 60, $sformatf("negative_start_in_gap: %0d audible frames", audible));
+  note($sformatf("negative_start_in_gap: %0d audible frames, %0d pairs at -1", audible, repeats));
+endtask
+
 task automatic tests_mutants_run(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -790,6 +1157,11 @@ task automatic tests_mutants_run(input string name, output bit found);
     "runtime_commit": test_runtime_commit();
     "lost_group_skip": test_lost_group_skip();
     "reset_edges": test_reset_edges();
+    "negative_gap_silence": test_negative_gap_silence();
+    "fill_at_tap_window": test_fill_at_tap_window();
+    "missed_group_record": test_missed_group_record();
+    "negative_realign": test_negative_realign();
+    "negative_start_in_gap": test_negative_start_in_gap();
     default: found = 1'b0;
   endcase
 endtask
