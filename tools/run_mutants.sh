@@ -5,7 +5,8 @@
 # wall-clock time-out, a simulator crash or a test that fails without the mutant is no kill.
 # The exit status is non-zero when a row marked as in CI is not killed (or, with --build-only,
 # does not build). --prove runs an equivalence check of each row's module against the same
-# module without the mutant and exits non-zero unless every row is proved equivalent.
+# module without the mutant and exits non-zero unless every row is proved equivalent. A row
+# whose note holds valid= or after= rules is proved from reset on a miter (dv/mutants/miter.py).
 set -u
 build_only=0
 prove=0
@@ -201,10 +202,12 @@ export BUILD_ONLY=$build_only build
 
 # equivalence of each row's module, without the mutant as gold and with it as gate
 if [ "$prove" = 1 ]; then
-  if ! command -v eqy > /dev/null; then
-    echo "run_mutants: eqy not found" >&2
-    exit 1
-  fi
+  for tool in eqy sby; do
+    if ! command -v "$tool" > /dev/null; then
+      echo "run_mutants: $tool not found" >&2
+      exit 1
+    fi
+  done
   mkdir -p "$build/prove"
   failed=0
   while IFS=$'\t' read -r id file line old new test ci kept note; do
@@ -218,6 +221,31 @@ if [ "$prove" = 1 ]; then
       continue
     fi
     module=$(basename "$file" .sv)
+
+    # rules valid=DATA:VALID and after=DATA:PULSE in the note ask for a miter of the module with
+    # and without the mutant, proved from reset by sby, instead of eqy, which knows no reset state
+    rules=$(grep -oE '(valid|after)=[A-Za-z0-9_:,]+' <<< "$note" | tr '\n' ' ')
+    if [ -n "$rules" ]; then
+      # shellcheck disable=SC2086
+      if ! python3 "$root/dv/mutants/miter.py" --gold "$build/tree" --gate "$dir/gate" \
+        --file "$file" --out "$dir/miter" $rules > "$dir/miter.log" 2>&1; then
+        echo "$id not proved: $module, no miter ($(tail -n 1 "$dir/miter.log" | cut -c1-160))"
+        failed=$((failed + 1))
+        continue
+      fi
+      (cd "$dir/miter" && timeout "$MUTANT_TIMEOUT" sby -f miter.sby > sby.log 2>&1)
+      rc=$?
+      if [ $rc -eq 0 ] && grep -q 'DONE (PASS' "$dir/miter/sby.log"; then
+        echo "$id equivalent: $module from reset under $rules($applied)"
+      else
+        reason=$(grep -m 1 -E "failed assertion|ERROR|DONE \((FAIL|UNKNOWN|TIMEOUT)" "$dir/miter/sby.log" |
+          cut -c1-160)
+        echo "$id not proved: $module from reset, exit $rc ${reason}"
+        failed=$((failed + 1))
+      fi
+      continue
+    fi
+
     for side in gold gate; do
       tree="$build/tree"
       [ "$side" = gate ] && tree="$dir/gate"
