@@ -94,6 +94,8 @@ Tests
      - change of reference at run time, in place and with the ramp when look-ahead is short, with small rings and short latency. After the ramp, ``FILL`` of the restarted stream is read once it leaves zero at the stream's first measurement, at most 3 ms after the stream resumes, and must lie within 8 samples of the target
    * - ``stale_at_ring_depth``, ``gap_at_ring_depth``, ``overrun_first_frame``, ``fill_register``, ``runtime_commit``, ``lost_group_skip``, ``reset_edges``
      - directed cases found by mutation testing: packet outcome at exactly one ring, no timestamp from a packet without a committed first frame, the ``FILL`` register, a run-time commit of a playing stream, a group restarted by an edge three bit clocks after another at 192 kHz, and the first word-clock edges after a core reset
+   * - ``fill_at_tap_window``, ``negative_gap_silence``, ``negative_start_in_gap``, ``negative_realign``, ``missed_group_record``
+     - directed cases for the last surviving mutants: a resampled stream whose newest tap lies exactly one index below the commit index plays with no ``UNDERRUN`` (fill target 33). Negative samples, which the integrity code never is, play as zero at the end of every mute ramp: around merged gaps on a reference and a resampled stream, when a reference starts playing inside the ramp before a recorded gap, and through a realignment at 192 kHz. A 16-channel reference group lost at a moved edge gives no measurement, and every later ``SERVO_PHASE_ERROR`` lies between zero and the edge's shift, with 1 us of margin
    * - ``commit_overlap``
      - a stream is moved onto the words of a playing stream whose own commit is refused in the same ``COMMIT``: the refused stream stops with its ``REFUSAL`` and ``COMMIT_ERROR``, the moved stream plays its reference samples intact from its new words
    * - ``commit_overlap_orders``
@@ -308,7 +310,29 @@ Mutation testing
 
 A script draws one-line faults across the RTL units from a fixed seed and a fixed list of operators, and the table of faults, the test that should catch each and its result is kept with it. ``make mutants`` applies each row marked for CI to a copy of the design and runs its test.
 
-The table holds 30 rows, half in control logic. Eleven rows left it when the area work removed their lines, and eleven rows were drawn in their place by the same script and seed. ``make mutants MUTANTS=all`` on this RTL kills 22 rows with their tests. Two rows are proved equivalent by eqy on this RTL (m25, m47) and one is waived with its reason (m21). Five rows survive their tests: m15 (a report for a group other than the one in production), m24 (equivalent by reasoning, not proved), m39 (the look-ahead compare at exactly the tap window), m41 (one stream's alignment record read for another) and m45 (the reset value of the edge time, with one partition left unproved by eqy). The surviving rows are not marked for CI, and every other row is. The table's note on each row gives the reason.
+The table holds 30 rows, half in control logic. Eleven rows left it when the area work removed their lines, and eleven rows were drawn in their place by the same script and seed. A row is matched by the text of its line, so the line numbers follow the RTL. Every row is marked for CI except the three that survive. ``make mutants MUTANTS=all`` on this RTL gives these results:
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - rows
+   * - killed by its test
+     - 23: m01, m03, m04, m06, m07, m09, m11, m13, m14, m30, m31, m33 to m36, m38 to m40, m42 to m44, m46, m48
+   * - proved equivalent
+     - 2: m25 and m47, by eqy
+   * - waived
+     - 2: m21 and m41
+   * - surviving, not in CI
+     - 3: m15, m24 and m45
+
+The last tests for survivors are ``fill_at_tap_window``, which kills m39, and four tests that play negative samples or lose a group. The integrity code of the top-level tests is always positive, so no earlier test could tell the -1 that m41 makes of a negative sample at mute shift 24 from the zero it should be. ``negative_gap_silence``, ``negative_start_in_gap`` and ``negative_realign`` pass with m41 as well: the mutant differs only for a nonzero sample at shift 24, and none of the cases in which the shift reaches 24 brings one there. m41 is therefore waived with that reason. It is not proved, because a miter of it needs the whole scheduler with its RAM.
+
+m15 skips the rest of a group whose report comes back missed while the group is still being produced. Without the skip the scheduler produces the rest of the lost group, which the port discards, and starts the next group a few FIFO writes later, which no deadline of the specification exposes. ``missed_group_record`` (a 16-channel reference group lost at a moved edge, with a timestamp in every frame) and the word-clock, reset and full-load tests pass with it. The playout controller alone differs at its ports, so no miter of it can be proved, and m15 stays a survivor.
+
+eqy compares a module with and without its fault partition by partition and knows no reset state, so it cannot show that a fault in a reset value, or in data read only with its valid, is harmless. For such a row the note gives rules, and ``tools/run_mutants.sh --prove`` builds a miter of the two copies of the module (``dv/mutants/miter.py``) instead. Both copies take the same inputs and are held in reset in the first cycle, and from the second cycle every output must be equal, except that a data output named by ``valid=`` is compared only while its valid is high and one named by ``after=`` only from the first pulse of its strobe since reset. ``abc pdr`` proves the miter for every depth. m24 (the select of the measurement pipeline while no measurement waits) and m45 (the reset value of the edge time, which also enters the first period while ``period_valid_o`` is low) were each run on such a miter for more than 30 minutes without an answer, so both stay survivors.
+
+The rows marked for CI take about 300 s at eight jobs, computed from the run times of each base test and row in the ``MUTANTS=all`` run above, which took 1,129 s at two jobs on a machine shared with other runs.
 
 Coverage
 --------
