@@ -91,7 +91,7 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | layout: worst hold slack, core clock and bit clock, BC | 0 ps or more | 16 ps and 32 ps | `make pnr` |
 | formal proofs | every proof passes | 7 of 7 (3 unbounded, 4 bounded, depths in the verification document) | `make formal` |
 | line and branch coverage of the RTL | 90 % each | 98.3 % and 97.4 %, all 43 cover points hit, measured in batches on the RTL before the area work and the fault fixes, not on this release | `make coverage` in batches |
-| mutants | every row killed, proved equivalent or waived (at most two) | 23 killed, 2 proved equivalent, 2 waived, 3 surviving of 30 | `make mutants MUTANTS=all` |
+| mutants | every row killed, proved equivalent or waived (at most two) | 23 killed, 3 proved equivalent, 2 waived, 2 surviving of 30 | `make mutants MUTANTS=all` |
 
 ## Known issues
 
@@ -105,7 +105,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - `period_bounds`: after its rounds of word-clock periods shorter than 512 bit clocks, in which the next edge is held off so that the count wraps, the reference later ramps down and realigns. The likely cause, a report of a period that a wrap started being paired with the last edge's timestamp, is not proven.
 - `unit_rate_overshoot`: with each unit test run as a process of its own, the drawn stimulus changed and one stream's ratio ends 0.8 ppm from the model's, outside the test's 0.5 ppm tolerance. Not analysed.
 - Review findings not fixed (the design review document has each): lock runs of the servo survive a change of reference, a realignment and holdover (C8); a measurement record across a change of reference has no defined output (C9); `FILL` runs one period ahead of the fill loop's use of it (C10); the rate estimator takes the frame period when a measurement starts (C3).
-- Mutants m15, m24 and m45 survive and are not in CI. No test catches m15, which finishes a lost group instead of skipping its remaining frames, and its unit differs at its own ports, so it cannot be proved equal. m24 and m45 are equivalent by reasoning, but their proofs from reset got no answer within the time-out.
+- Mutants m15 and m24 survive and are not in CI. No test catches m15, which finishes a lost group instead of skipping its remaining frames, and its unit differs at its own ports, so it cannot be proved equal. m24 is equivalent by reasoning, but its proof from reset got no answer within the time-out.
 - `make coverage` is not in CI: the whole list under Verilator needs 40 minutes to two hours of CPU time, mainly because the top-level testbench simulates only 55 to 160 us a second there. The coverage figures above were measured in batches on the RTL before the area work and the fault fixes, not on this release's RTL, and the tests listed as known failures are not excused by the coverage runner.
 - Timestamps one group apart or closer at a ratio above one (96 and 192 kHz with short packets) do not each give a measurement: a timestamp passed in a group that already holds a record is dropped.
 - Layout: the routed netlist has no equivalence check (two runs by hand gave no answer), no gate-level test and no start from unknown values. No DRC or LVS of the merged GDS was run outside the router. The hold margin at the BC corner is 16 ps.
