@@ -236,8 +236,8 @@ The period rule of the codec ports, the clock gates of the ports and the registe
    * - C1
      - The interface stated the period rule once from bit 0 and once from the previous edge, 2 bit clocks apart, so edges at 24, 25, 256, 257 and 513 bit clocks had two outcomes.
      - major
-     - The rule is stated once, in terms of the bit clocks P since the previous edge, and the framer matches it at every bound.
-     - ``period_bounds`` (fails after its short-period rounds, listed as a known issue)
+     - The rule is stated once, in terms of the bit clocks P since the previous edge, and the framer matches it at every bound. An edge exactly 256 bit clocks after a wrap cuts the period, because an edge 256 bit clocks early followed by a missing edge otherwise started three periods where the old grid has two, and the reference then played one group early until the servo realigned it.
+     - ``period_bounds``
    * - C2
      - An edge one bit clock late restarted the period right after a wrap had sent bit 0, so the frame sync was high on two adjacent bits.
      - major
@@ -276,13 +276,13 @@ The period rule of the codec ports, the clock gates of the ports and the registe
    * - C9
      - A measurement record made before a change of reference and reported after it has no defined output.
      - major
-     - Not fixed.
-     - none
+     - A record keeps the role its stream had when it was made, and its measurement is sent only if the stream still has that role when the measurement is finished. Otherwise it is dropped and counted nowhere (the unit specification, Measurement records).
+     - ``unit_sched_meas_role``
    * - C10
      - ``FILL`` takes its sample when the record is made, so it runs one period ahead of the fill loop and shows a sample the loop never uses when the group is then missed.
      - minor
-     - Not fixed. The interface's ``FILL`` text gives the sampling point.
-     - ``fill_settle``
+     - Stated, not changed, to keep the scheduler's area. The interface's ``FILL`` text and the unit specification (Fill) say that the sample shows from the frame that records it, one period before the fill loop takes it, and that a sample whose group is lost or whose measurement is dropped shows but is never used.
+     - ``fill_settle``, ``fill_offset`` (every ``FILL`` read equals the fill of the newest record or of the one on its way)
    * - C11
      - The interface gave the nominal frame period for departures while the scheduler uses the measured period divided by the frames of a group.
      - minor

@@ -472,14 +472,16 @@ A stream holds one record per group, and the rate estimator takes one measuremen
 
 The queue is popped at most once per frame, so timestamps one frame apart or closer are not all seen.
 
+A record keeps the role that its stream had when the record was made. When its measurement is finished, it goes to ``ref_meas_o`` only if it was made by the reference and its stream is still ``global_ctl_i.ref_select``, and to ``rate_meas_o`` only if it was made by a resampled stream that is still not selected. A record made before a change of ``ref_select`` and finished after it is therefore dropped, and no event or counter records the drop. Both streams concerned pop their heads unused until they take their new roles, so after a change each stream's measurements resume with its first record in the new role.
+
 A report gives a measurement, and an aligning frame a verdict, only if a word-clock edge was timestamped fewer than 256 core cycles before the report and ``period_i`` lies within 1/256 of the nominal 20,833.33 ns (1,365,333,333 in units of 2^-16 ns). A report that follows its edge by more, such as a start at the wrap of the bit count, or a period ended by a moved edge, drops the record, so a single odd period leaves the loops alone and a lasting shift reaches them from the next period on.
 
 Fill
 ~~~~
 
-The fill of a stream is ``commit_index * 2^16 - floor(n * 2^16)`` for the read position n (i of the reference, x of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in every frame that records a measurement, from the commit index as the frame is prepared and the read position of that frame before its advance. The record carries the sample to ``ref_meas_o.fill`` or ``rate_meas_o.fill``, and the rate estimator's fill loop uses ``rate_meas_o.fill``.
+The fill of a stream is ``commit_index * 2^16 - floor(n * 2^16)`` for the read position n (i of the reference, x of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in every frame that records a measurement, from the commit index as the frame is prepared and the read position of that frame before its advance. The record carries the sample to ``ref_meas_o.fill`` or ``rate_meas_o.fill``, and the rate estimator's fill loop uses ``rate_meas_o.fill``. A talker's timestamped index is the first index of its packet, and the commit index moves by a whole packet within the few hundred core cycles that the packet's writes take. The sample of a resampled stream is therefore nearly always a whole number of packets minus the overshoot, so it moves in steps of ``PACKET_FRAMES``, and a ``FILL_TARGET`` between two such values is reached only as the mean of the samples.
 
-``status_o[s].fill`` holds the latest sample of stream s and is zero while the stream is not playing. ``status_o[s].ratio`` is ``ratio_i[s]``.
+``status_o[s].fill`` holds the latest sample of stream s from the frame that records it, and is zero while the stream is not playing. It therefore runs about one word-clock period ahead of the fill loop, and also shows samples whose measurement is never sent. ``status_o[s].ratio`` is ``ratio_i[s]``.
 
 Resampler
 ---------
@@ -666,7 +668,7 @@ The estimator holds three measurements, one per resampled stream, and finishes e
 Codec port and framer
 ---------------------
 
-``bmcr_tdm_framer`` captures ``wclk_i`` on the rising edge of ``bclk_i``, detects its rising edge and keeps the 9-bit bit count of the period, which restarts at every edge and wraps after 512. It decodes the count once for the four ports: the bit within the slot, the first bit of every slot after slot 0, and for each rate the slot index, the first bit of a frame and whether the frame is the last of the period. With L the count of the period in play plus one, which equals P of the interface, it pulses ``period_start_o`` at bit 0 after a wrap and after an edge with L of 256 or more, and ``period_cut_o`` at bit 0 after an edge with L from 24 to 255. An edge with L below 24 gives neither pulse and restarts the count, except a late edge. A late edge comes with L of 1 or 2 in a period that a wrap started. It leaves the count running and is stored as L, and at the next count of 511 the count is held for L more bit clocks before it wraps or the next edge restarts it. The held bits are the zero padding of the last slot, so no frame sync and no sample bit moves. Each ``bmcr_codec_port`` picks the decode of its own rate and launches ``tdm_fsync_o`` and ``tdm_sdata_o`` from flops on the falling edge of ``bclk_i``.
+``bmcr_tdm_framer`` captures ``wclk_i`` on the rising edge of ``bclk_i``, detects its rising edge and keeps the 9-bit bit count of the period, which restarts at every edge and wraps after 512. It decodes the count once for the four ports: the bit within the slot, the first bit of every slot after slot 0, and for each rate the slot index, the first bit of a frame and whether the frame is the last of the period. With L the count of the period in play plus one, which equals P of the interface, it pulses ``period_start_o`` at bit 0 after a wrap and after an edge with L of 256 or more, and ``period_cut_o`` at bit 0 after an edge with L from 24 to 255. In a period that a wrap started, the bounds are 257 and 24 to 256. An edge with L below 24 gives neither pulse and restarts the count, except a late edge. A late edge comes with L of 1 or 2 in a period that a wrap started. It leaves the count running and is stored as L, and at the next count of 511 the count is held for L more bit clocks before it wraps or the next edge restarts it. The held bits are the zero padding of the last slot, so no frame sync and no sample bit moves. Each ``bmcr_codec_port`` picks the decode of its own rate and launches ``tdm_fsync_o`` and ``tdm_sdata_o`` from flops on the falling edge of ``bclk_i``.
 
 .. list-table::
    :header-rows: 1
