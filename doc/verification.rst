@@ -328,13 +328,13 @@ The table holds 30 rows, half in control logic. Eleven rows left it when the are
    * - surviving, not in CI
      - 2: m15 and m24
 
-The last tests for survivors are ``fill_at_tap_window``, which kills m39, and four tests that play negative samples or lose a group. The integrity code of the top-level tests is always positive, so no earlier test could tell the -1 that m41 makes of a negative sample at mute shift 24 from the zero it should be. ``negative_gap_silence``, ``negative_start_in_gap`` and ``negative_realign`` pass with m41 as well: the mutant differs only for a nonzero sample at shift 24, and none of the cases in which the shift reaches 24 brings one there. m41 is therefore waived with that reason. It is not proved, because a miter of it needs the whole scheduler with its RAM.
+Five tests were added for the rows that survived: ``fill_at_tap_window``, which kills m39, and four tests that play negative samples or lose a group. The integrity code of the top-level tests is always positive, so no earlier test could tell the -1 that m41 makes of a negative sample at mute shift 24 from the zero it should be. ``negative_gap_silence``, ``negative_start_in_gap`` and ``negative_realign`` pass with m41 as well: the mutant differs only for a nonzero sample at shift 24, and none of the cases in which the shift reaches 24 brings one there. m41 is therefore waived with that reason. It is not proved, because a miter of it needs the whole scheduler with its RAM.
 
 m15 skips the rest of a group whose report comes back missed while the group is still being produced. Without the skip the scheduler produces the rest of the lost group, which the port discards, and starts the next group a few FIFO writes later, which no deadline of the specification exposes. ``missed_group_record`` (a 16-channel reference group lost at a moved edge, with a timestamp in every frame) and the word-clock, reset and full-load tests pass with it. The playout controller alone differs at its ports, so no miter of it can be proved, and m15 stays a survivor.
 
-eqy compares a module with and without its fault partition by partition and knows no reset state, so it cannot show that a fault in a reset value, or in data read only with its valid, is harmless. For such a row the note gives rules, and ``tools/run_mutants.sh --prove`` builds a miter of the two copies of the module (``dv/mutants/miter.py``) instead. Both copies take the same inputs and are held in reset in the first cycle, and from the second cycle every output must be equal, except that a data output named by ``valid=`` is compared only while its valid is high and one named by ``after=`` only from the first pulse of its strobe since reset. ``abc pdr`` proves the miter for every depth. m45 changes the reset value of the edge time, which the first edge overwrites and which also enters the first period while ``period_valid_o`` is low. Its miter of ``bmcr_timebase``, with ``edge_time_o`` compared from the first edge pulse and ``period_o`` while ``period_valid_o`` is high, is proved (38 minutes on the shared machine). These two outputs are read only as those rules allow, because a report gives a measurement or a verdict only within 256 cycles of a timestamped edge, and the first period is replaced at the second edge, long before a measurement reads it. m24 changes the select of the measurement pipeline while no measurement waits, and its miter, with each record compared while its valid is high and the alignment index while its start pulse is high, got no answer from ``abc pdr`` within the time-out, so m24 stays a survivor.
+eqy compares a module with and without its fault partition by partition and knows no reset state, so it cannot show that a fault in a reset value, or in data read only with its valid, is harmless. For such a row the note gives rules, and ``tools/run_mutants.sh --prove`` builds a miter of the two copies of the module (``dv/mutants/miter.py``) instead. Both copies take the same inputs and are held in reset in the first cycle, and from the second cycle every output must be equal, except that a data output named by ``valid=`` is compared only while its valid is high and one named by ``after=`` only from the first pulse of its strobe since reset. ``abc pdr`` proves the miter for every depth. m45 changes the reset value of the edge time, which the first edge overwrites and which also enters the first period while ``period_valid_o`` is low. Its miter of ``bmcr_timebase``, with ``edge_time_o`` compared from the first edge pulse and ``period_o`` while ``period_valid_o`` is high, is proved (38 minutes on the shared machine). By the unit specification these outputs are read only as those rules allow, because a report gives a measurement or a verdict only within 256 cycles of a timestamped edge, and the first period is replaced at the second edge, long before a measurement reads it. m24 changes the select of the measurement pipeline while no measurement waits, and its miter, with each record compared while its valid is high and the alignment index while its start pulse is high, got no answer from ``abc pdr`` within the time-out, so m24 stays a survivor.
 
-The rows marked for CI take about 300 s at eight jobs, computed from the run times of each base test and row in the ``MUTANTS=all`` run above, which took 1,129 s at two jobs on a machine shared with other runs.
+The 28 rows marked for CI take about 190 s at eight jobs, computed from the run time of each base test and row in the ``MUTANTS=all`` run above, which took 740 s at two jobs on a machine shared with other runs.
 
 Coverage
 --------
