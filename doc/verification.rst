@@ -332,7 +332,7 @@ Five tests were added for the rows that survived: ``fill_at_tap_window``, which 
 
 m15 skips the rest of a group whose report comes back missed while the group is still being produced. Without the skip the scheduler produces the rest of the lost group, which the port discards, and starts the next group a few FIFO writes later, which no deadline of the specification exposes. ``missed_group_record`` (a 16-channel reference group lost at a moved edge, with a timestamp in every frame) and the word-clock, reset and full-load tests pass with it. The playout controller alone differs at its ports, so no miter of it can be proved, and m15 stays a survivor.
 
-eqy compares a module with and without its fault partition by partition and knows no reset state, so it cannot show that a fault in a reset value, or in data read only with its valid, is harmless. For such a row the note gives rules, and ``tools/run_mutants.sh --prove`` builds a miter of the two copies of the module (``dv/mutants/miter.py``) instead. Both copies take the same inputs and are held in reset in the first cycle, and from the second cycle every output must be equal, except that a data output named by ``valid=`` is compared only while its valid is high and one named by ``after=`` only from the first pulse of its strobe since reset. ``abc pdr`` proves the miter for every depth. m45 changes the reset value of the edge time, which the first edge overwrites and which also enters the first period while ``period_valid_o`` is low. Its miter of ``bmcr_timebase``, with ``edge_time_o`` compared from the first edge pulse and ``period_o`` while ``period_valid_o`` is high, is proved (38 minutes on the shared machine). By the unit specification these outputs are read only as those rules allow, because a report gives a measurement or a verdict only within 256 cycles of a timestamped edge, and the first period is replaced at the second edge, long before a measurement reads it. m24 changes the select of the measurement pipeline while no measurement waits, and its miter, with each record compared while its valid is high and the alignment index while its start pulse is high, got no answer from ``abc pdr`` within the time-out, so m24 stays a survivor.
+eqy compares a module with and without its fault partition by partition and knows no reset state, so it cannot show that a fault in a reset value, or in data read only with its valid, is harmless. For such a row the note gives rules, and ``tools/run_mutants.sh --prove`` builds a miter of the two copies of the module (``dv/mutants/miter.py``) instead. Both copies take the same inputs and are held in reset in the first cycle, and from the second cycle every output must be equal, except that a data output named by ``valid=`` is compared only while its valid is high and one named by ``after=`` only from the first pulse of its strobe since reset. ``abc pdr`` proves the miter for every depth. m45 changes the reset value of the edge time, which the first edge overwrites and which also enters the first period while ``period_valid_o`` is low. Its miter of ``bmcr_timebase``, with ``edge_time_o`` compared from the first edge pulse and ``period_o`` while ``period_valid_o`` is high, is proved by ``tools/run_mutants.sh --prove BUILD m45`` in 17 minutes on the shared machine. By the unit specification these outputs are read only as those rules allow, because a report gives a measurement or a verdict only within 256 cycles of a timestamped edge, and the first period is replaced at the second edge, long before a measurement reads it. m24 changes the select of the measurement pipeline while no measurement waits, and its miter, with each record compared while its valid is high and the alignment index while its start pulse is high, got no answer from ``abc pdr`` within the time-out, so m24 stays a survivor.
 
 The 28 rows marked for CI take about 190 s at eight jobs, computed from the run time of each base test and row in the ``MUTANTS=all`` run above, which took 740 s at two jobs on a machine shared with other runs.
 
