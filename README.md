@@ -98,7 +98,7 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | control outputs known after reset from unknown values | every cycle checked | known on both netlists in all 40,000 core and 2,557 bit-clock cycles after reset release, on the RTL of commit 0da4d92 | `make gate-reset-x` |
 | formal proofs | every proof passes | 7 of 7 (3 unbounded, 4 bounded, depths in the verification document) | `make formal` |
 | line and branch coverage of the RTL | 90 % each | 98.3 % and 97.4 %, all 43 cover points hit, measured in batches on the RTL before the area work and the fault fixes, not on this release | `make coverage` in batches |
-| mutants | every row killed, proved equivalent or waived (at most two) | 22 killed, 2 proved equivalent, 1 waived, 5 surviving of 30 | `make mutants MUTANTS=all` |
+| mutants | every row killed, proved equivalent or waived (at most two) | 23 killed, 3 proved equivalent, 2 waived, 2 surviving of 30 | `make mutants MUTANTS=all` |
 
 ## Known issues
 
@@ -111,7 +111,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - Servo half-frame test: while unlocked the servo discards a measurement beyond half a frame of `period_i` as it stands when the measurement is compared, six cycles or more after it arrives, and not the period that the measurement carries. A word-clock glitch in between shrinks the bound and can cause a realignment that was not needed.
 - `fill_offset`, `fill_offset_minus`: 80 ms after the network delay moves by ten frames the ratio still sits at its clamp, which bounds the speed of the correction (ten samples at 48 kHz take at least 217 ms with the talker 40 ppm fast), so the tests' check point comes too early. Even later the sampled `FILL` lies up to half a packet from its mean, because it moves in steps of `PACKET_FRAMES`, so single reads stay outside +/-2 samples with 6-frame packets.
 - The fill sample of a resampled stream (`FILL` and the fill loop's input) moves in steps of `PACKET_FRAMES`, because the timestamped index starts a packet and the commit index moves by whole packets. A `FILL_TARGET` between two steps is held only as the mean of the samples (the unit specification, Fill).
-- Mutants m15, m24, m39, m41 and m45 survive their tests and are not in CI. m24 is equivalent by reasoning but not proved, and m45 is left with one partition unproved by the equivalence checker.
+- Mutants m15 and m24 survive and are not in CI. No test catches m15, which finishes a lost group instead of skipping its remaining frames, and its unit differs at its own ports, so it cannot be proved equal. m24 is equivalent by reasoning, but its proof from reset got no answer within the time-out.
 - `make coverage` is not in CI: the whole list under Verilator needs 40 minutes to two hours of CPU time, mainly because the top-level testbench simulates only 55 to 160 us a second there. The coverage figures above were measured in batches on the RTL before the area work and the fault fixes, not on this release's RTL, and the tests listed as known failures are not excused by the coverage runner.
 - Timestamps one group apart or closer at a ratio above one (96 and 192 kHz with short packets) do not each give a measurement: a timestamp passed in a group that already holds a record is dropped.
 - Layout: `make equiv` proves the synthesized and routed netlists equal to the RTL with the control rule off, so glitches on clocks and resets and the clock-domain crossings are not checked by the proof. `make gate-bringup` and `make gate-reset-x` pass on both netlists in simulations without timing. Not run: a simulation with the extracted delays, any gate-level test other than `bringup` and the start from unknown values, and a DRC or LVS check of the merged GDS outside the router. The hold margin at the BC corner is 16 ps.
