@@ -603,6 +603,8 @@ module bmcr_rate_est_tb;
     real deviation;
     real limit;
     real leftover;
+    real time_constant;
+    int ki_shift;
     int half_seen;
     int half_theory;
     for (int s = 1; s < NumStreams; s++) begin
@@ -624,10 +626,12 @@ module bmcr_rate_est_tb;
                   loop_ctl.fill_ki_shift), limit, measurements, theory);
     leftover = fill0 - ((fill0 > 0.0) ? 1.0 : -1.0) * limit / frame_units(1);
     if (leftover * fill0 < 0.0) leftover = 0.0;
+    // a cast inside the exponent of a real power stops the Verilator build
+    ki_shift = int'(loop_ctl.fill_ki_shift);
+    time_constant = 2.0 ** $itor(ki_shift) * frame_units(1) / 65536.0;
     $display(
         "%s: %s, fill time constant %.0f measurements, trim limit %.3f samples, %.3f samples left over",
-        test_name, kind, 2.0 ** $itor(int'(loop_ctl.fill_ki_shift)) * frame_units(1) / 65536.0,
-        limit / frame_units(1), leftover);
+        test_name, kind, time_constant, limit / frame_units(1), leftover);
 
     move = theory[$] - theory[0];
     deviation = 0.0;

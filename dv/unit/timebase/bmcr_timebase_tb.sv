@@ -220,6 +220,7 @@ module bmcr_timebase_tb;
 
   function automatic void check_edge(expected_edge_t expected);
     longint offset;
+    longint sample_offset;
     real pin_error;
     offset = longint'(edge_time - expected.stamp);
     if (offset > StampSlack || offset < -StampSlack)
@@ -230,8 +231,9 @@ module bmcr_timebase_tb;
            expected.k,
            offset
            ));
-    pin_error = $itor(longint'(edge_time - expected.sample_time)) - expected.advance +
-        expected.pin_lead;
+    // a cast inside $itor stops the Verilator build, so the difference is taken first
+    sample_offset = longint'(edge_time - expected.sample_time);
+    pin_error = $itor(sample_offset) - expected.advance + expected.pin_lead;
     if (pin_error > expected.advance / 2.0 + StampSlack ||
         pin_error < -expected.advance / 2.0 - StampSlack)
       fail($sformatf("edge_time_o %h is %.1f units from the pin, beyond half an increment",
@@ -245,6 +247,7 @@ module bmcr_timebase_tb;
     int c;
     logic [LocalTimeW-1:0] time_now;
     logic [LocalTimeW-1:0] advance;
+    longint signed_advance;
     bit expect_tick;
     bit sample;
     bit edge_matched;
@@ -295,7 +298,8 @@ module bmcr_timebase_tb;
         expected.k = c;
         expected.stamp = TimeW'(time_now + (inc >> 1));
         expected.sample_time = TimeW'(time_now);
-        expected.advance = $itor(longint'(advance));
+        signed_advance = longint'(advance);
+        expected.advance = $itor(signed_advance);
         expected.pin_lead = $itor(lead_ps) / $itor(ClockPs) * expected.advance;
         pending_edges.push_back(expected);
         if (trace) $display("%0d: rise sampled, %0d ps before the edge", c, lead_ps);
