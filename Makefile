@@ -23,14 +23,15 @@ header-test:
 	cc -O2 -Wall -Werror -Isw -o $(BUILD)/sw/test_bmcr_regs sw/test_bmcr_regs.c
 	$(BUILD)/sw/test_bmcr_regs
 
-# every listed test under Verilator, line and branch coverage of the RTL and the cover points
+# every listed test under Verilator, COV_JOBS at a time (all cores unless set), line and branch
+# coverage of the RTL and the cover points
 coverage:
-	dv/coverage/run.sh $(BUILD)/coverage $(SEED)
+	python3 dv/coverage/run.py $(BUILD)/coverage $(SEED)
 
 # one test under Verilator, from the same build as coverage
 test-verilator:
 	@test -n "$(TEST)" || { echo "test-verilator needs TEST=name"; exit 1; }
-	dv/coverage/run.sh $(BUILD)/coverage $(SEED) $(TEST)
+	python3 dv/coverage/run.py $(BUILD)/coverage $(SEED) $(TEST)
 
 clean:
 	rm -rf $(BUILD)
