@@ -24,6 +24,7 @@ module bmcr_tb_cover
     input logic                                ref_change,
     input logic                 [NumStreams-1:0] rate_lock_change,
     input logic                                jb_wr_valid,
+    input bmcr_jb_wr_t                         jb_wr,
     input logic                                jb_wr_ready,
     input logic                                tap_rd_valid,
     input logic                                tap_rd_ready,
@@ -212,13 +213,14 @@ module bmcr_tb_cover
       apb_req_i.paddr < StreamBase + NumStreams * StreamStride &&
       apb_req_i.paddr[5:0] == 6'h3C && apb_rsp_o.prdata[9];
 
-  // first beats and discontinuities per stream
+  // first beats, starts and discontinuities per stream
   for (genvar s = 0; s < NumStreams; s++) begin : g_stream
     logic first;
-    logic [EventWindow-1:0] discont_q;
+    logic [2*EventWindow:0] discont_q;
     logic [2*EventWindow:0] resync_q;
     logic discont_late;
     logic resync_near;
+    logic start;
 
     assign first = axis_first && axis_stream == StreamW'(s);
 
@@ -228,13 +230,16 @@ module bmcr_tb_cover
         discont_q <= '0;
         resync_q <= '0;
       end else begin
-        discont_q <= {discont_q[EventWindow-2:0], ingress_evt[s].discont};
+        discont_q <= {discont_q[2*EventWindow-1:0], ingress_evt[s].discont};
         resync_q <= {resync_q[2*EventWindow-1:0], resync[s]};
       end
     end
 
     assign discont_late = discont_q[EventWindow-1];
     assign resync_near = |resync_q;
+
+    // a restart with no discontinuity on either side of it is a start
+    assign start = resync_q[EventWindow] && !(|discont_q) && !ingress_evt[s].discont;
   end
 
   // packet kinds, one cover point per stream
@@ -242,6 +247,8 @@ module bmcr_tb_cover
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       g_stream[0].first && ingress_pub[0].active && stream_ctl[0].enable &&
       global_ctl.enable && axis_req_i.tuser.first_index == ingress_pub[0].commit_index);
+  cover_start_0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) g_stream[0].start);
   cover_late_0 :
   cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[0].late);
   cover_gap_0 :
@@ -261,6 +268,8 @@ module bmcr_tb_cover
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       g_stream[1].first && ingress_pub[1].active && stream_ctl[1].enable &&
       global_ctl.enable && axis_req_i.tuser.first_index == ingress_pub[1].commit_index);
+  cover_start_1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) g_stream[1].start);
   cover_late_1 :
   cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[1].late);
   cover_gap_1 :
@@ -280,6 +289,8 @@ module bmcr_tb_cover
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       g_stream[2].first && ingress_pub[2].active && stream_ctl[2].enable &&
       global_ctl.enable && axis_req_i.tuser.first_index == ingress_pub[2].commit_index);
+  cover_start_2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) g_stream[2].start);
   cover_late_2 :
   cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[2].late);
   cover_gap_2 :
@@ -299,6 +310,8 @@ module bmcr_tb_cover
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       g_stream[3].first && ingress_pub[3].active && stream_ctl[3].enable &&
       global_ctl.enable && axis_req_i.tuser.first_index == ingress_pub[3].commit_index);
+  cover_start_3 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) g_stream[3].start);
   cover_late_3 :
   cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_evt[3].late);
   cover_gap_3 :
@@ -476,16 +489,23 @@ module bmcr_tb_cover
   cover property (@(posedge clk_i) disable iff (!rst_ni) fifo_empty);
 
   // Arbiter conflicts on the jitter-buffer port. A data write that waits while no tap read is
-  // granted lost to a reference bypass read, the only request ranked above it.
+  // granted lost to a reference bypass read, the only request ranked above it, and the same
+  // holds for a tap read that waits while no write is granted.
   cover_arb_bypass_over_write :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      jb_wr_valid && !jb_wr_ready && !(tap_rd_valid && tap_rd_ready));
+      jb_wr_valid && !jb_wr.fill && !jb_wr_ready && !(tap_rd_valid && tap_rd_ready));
+  cover_arb_bypass_over_tap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      tap_rd_valid && !tap_rd_ready && !(jb_wr_valid && jb_wr_ready));
+  cover_arb_fill_waits :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      jb_wr_valid && jb_wr.fill && !jb_wr_ready);
   cover_arb_write_over_tap :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      jb_wr_valid && tap_rd_valid && jb_wr_ready);
+      jb_wr_valid && !jb_wr.fill && tap_rd_valid && jb_wr_ready);
   cover_arb_tap_over_write :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      jb_wr_valid && tap_rd_valid && tap_rd_ready);
+      jb_wr_valid && !jb_wr.fill && tap_rd_valid && tap_rd_ready);
 
 endmodule
 
@@ -511,6 +531,7 @@ bind bmcr_top bmcr_tb_cover u_cover (
     .ref_change       (ref_change),
     .rate_lock_change (rate_lock_change),
     .jb_wr_valid      (jb_wr_valid),
+    .jb_wr            (jb_wr),
     .jb_wr_ready      (jb_wr_ready),
     .tap_rd_valid     (tap_rd_valid),
     .tap_rd_ready     (tap_rd_ready),
