@@ -124,14 +124,26 @@ module bmcr_formal_tb;
       .coef_rsp_valid_o(coef_rsp_valid)
   );
 
+  // Each draw is taken into a variable first, because under Verilator a draw inside a truncated
+  // remainder gave start slots beyond the depth, which the job shape assumption then failed.
   function automatic bmcr_job_t random_job();
     bmcr_job_t next;
+    int unsigned draw;
+    int unsigned depth;
+    int unsigned first_tap;
     next = bmcr_job_t'({$urandom(), $urandom(), $urandom()});
-    next.depth = SlotW'(64 + ($urandom() % 400));
-    next.start_slot = SlotW'($urandom() % next.depth);
-    next.ring_base = BufAddrW'($urandom() % (12288 - 464));
-    next.first_tap = TapW'($urandom() % 64);
-    next.end_tap = TapW'(next.first_tap + 1 + ($urandom() % (64 - next.first_tap)));
+    draw = $urandom();
+    depth = 64 + draw % 400;
+    next.depth = SlotW'(depth);
+    draw = $urandom();
+    next.start_slot = SlotW'(draw % depth);
+    draw = $urandom();
+    next.ring_base = BufAddrW'(draw % (12288 - 464));
+    draw = $urandom();
+    first_tap = draw % 64;
+    next.first_tap = TapW'(first_tap);
+    draw = $urandom();
+    next.end_tap = TapW'(first_tap + 1 + draw % (64 - first_tap));
     return next;
   endfunction
 
