@@ -22,10 +22,59 @@ task automatic test_commit_rate3();
   errors_expect_state(1, StWaiting, "after an accepted commit");
 endtask
 
+// packet_kinds: a gap, a late packet, a duplicate, a short packet, an overrun and a jump on each
+// resampled stream in turn, every register against the model
+task automatic test_packet_kinds();
+  watchdog_cycles = 64'd8_000_000;
+  for (int unsigned s = 0; s < NumStreams; s++) begin
+    stream_cfg[s] = stream_on(2, Rate48k, 400 * s, 192, 48, 6, 1_000_000);
+    talker_cfg[s] = talker_default(PayloadCode, 6, 32'(rng.next()));
+    port_mode[s]  = PortUnchecked;
+  end
+  errors_model.reset();
+  errors_bringup(0);
+  errors_feed_start();
+  start_talkers(1'b0);
+  wait_us(1600.0);
+  errors_expect_ingress("start-up");
+  errors_clear_all();
+
+  for (int unsigned s = 1; s < NumStreams; s++) begin
+    errors_fault(s, FaultSkip, 0);
+    errors_wait_packets(s, 4);
+    errors_fault(s, FaultLate, 3_000_000);
+    errors_wait_packets(s, 4);
+    errors_fault(s, FaultRepeat, 0);
+    errors_wait_packets(s, 4);
+    errors_fault(s, FaultTruncate, 1);
+    errors_wait_packets(s, 4);
+
+    // a jump short of the ring depth that runs past the tail plus the depth
+    talker_next[s] = talker_next[s] + 150;
+    errors_wait_packets(s, 2);
+    talker_next[s] = talker_next[s] + 1000;
+    errors_wait_packets(s, 4);
+    errors_expect_ingress($sformatf("after the faults on stream %0d", s));
+  end
+
+  wait_us(1500.0);
+  errors_expect_ingress("at the end");
+  for (int unsigned s = 1; s < NumStreams; s++) begin
+    check(errors_model.events[s][bmcr_model_pkg::EventLate] &&
+              errors_model.events[s][bmcr_model_pkg::EventMissing] &&
+              errors_model.events[s][bmcr_model_pkg::EventDiscont] &&
+              errors_model.events[s][bmcr_model_pkg::EventMalformed] &&
+              errors_model.events[s][bmcr_model_pkg::EventOverrun], $sformatf(
+          "model: stream %0d events 0x%02h, not every packet kind", s, errors_model.events[s]));
+  end
+  stop_talkers();
+endtask
+
 task automatic tests_coverage_run(input string name, output bit found);
   found = 1'b1;
   case (name)
     "commit_rate3": test_commit_rate3();
+    "packet_kinds": test_packet_kinds();
     default: found = 1'b0;
   endcase
 endtask
