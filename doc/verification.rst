@@ -311,11 +311,11 @@ The table holds 30 rows, half in control logic. Eleven rows left it when the are
 Coverage
 --------
 
-Every test of the lists also runs under Verilator, from one build of each testbench: the top-level testbench with the RTL, and each unit testbench with its own files. The test is chosen at run time by ``+TEST``, as in the simulator, and a test must pass in both. ``make coverage`` builds the testbenches, runs the whole list with ``JOBS`` tests at a time (3 unless set), merges the coverage data of every run with ``verilator_coverage`` and measures the line and branch coverage of the files under ``rtl/`` alone. ``make test-verilator TEST=name`` runs one test from the same build.
+Every test of the lists also runs under Verilator, from one build of each testbench: the top-level testbench with the RTL, the formal harness with the RTL, and each unit testbench with its own files. The test is chosen at run time by ``+TEST``, as in the simulator, and a test must pass in both. ``make coverage`` builds the testbenches, runs every test of every list that ``make test`` runs with ``COV_JOBS`` tests at a time (every core unless set), merges the coverage data of the tests that passed with ``verilator_coverage`` and measures the line and branch coverage of the files under ``rtl/`` alone. The tests named in ``dv/coverage/long_first.txt`` start first, because the run cannot end before its longest test. ``make test-verilator TEST=name`` runs one test from the same build.
 
-The target fails when a build or a step cannot run, when any test fails under Verilator, when line or branch coverage is under 90 %, when an exclusion no longer names its line, or when a cover point below has no hit. A coverage hole gets a test. A line is excluded only when the design cannot reach it, and every exclusion is listed in ``dv/coverage/exclusions.txt`` by file and line together with the line's text and the reason, so that an exclusion whose line has moved fails the target instead of excluding another line.
+The target fails when a build or a step cannot run, when a test that is not a known failure fails, when a test times out or crashes, when line or branch coverage is under 90 %, when an exclusion no longer names its line, when a line of the coverage report cannot be read, or when a cover point below has no hit. A test listed in ``dv/tests/known_failures.txt`` that fails is counted and named but does not fail the target, and one that passes is named too. A known failure that times out or crashes fails the target. A coverage hole gets a test. A line is excluded only when the design cannot reach it, and every exclusion is listed in ``dv/coverage/exclusions.txt`` by file and line together with the line's text and the reason, so that an exclusion whose line has moved fails the target instead of excluding another line. The runner reads that file and no other.
 
-The build splits the generated C++ into files and functions of bounded size, compiles it in ``JOBS`` parallel jobs at a low optimization level, and turns off Verilator's deduplication of identical logic, whose run time grows with the square of the testbench's inlined calls. The APB host is a class, so that its transfers are called rather than copied into every test, and each group of tests runs as a process of its own, so that no compiled function holds every test.
+The build splits the generated C++ into files and functions of bounded size and turns off Verilator's deduplication of identical logic, whose run time grows with the square of the testbench's inlined calls. The files that hold the scheduler's evaluation functions are compiled at ``-O2``. A generated file over 1 MB without them holds test bodies that run once, and it is compiled at ``-O0``, because compiling those files optimized took most of the build time. Verilator looks up the run-time assertion control for every concurrent assertion and cover property each time it is evaluated, and a profile of ``bringup`` put about a fifth of the run time there. No source changes the assertion control at run time, so the build rewrites each lookup in the generated code to keep its first answer, and it leaves a model that does change the control as generated. The APB host is a class, so that its transfers are called rather than copied into every test, and each group of tests runs as a process of its own, so that no compiled function holds every test.
 
 Cover points
 ~~~~~~~~~~~~
@@ -333,6 +333,8 @@ The cover points are concurrent ``cover property`` statements in ``bmcr_tb_cover
      - the ingress reports ``LATE``, ``MISSING``, ``MALFORMED`` or ``OVERRUN`` for the stream
    * - ``cover_discontinuity_s``, ``cover_stale_s``
      - the ingress reports ``DISCONT`` with a resynchronization of the stream within 8 cycles of it, or without one
+   * - ``cover_start_s``
+     - the stream restarts with no ``DISCONT`` within 8 cycles of the restart, which is a start by the first rule of packet outcome that takes a packet
    * - ``cover_rate_48k``, ``cover_rate_96k``, ``cover_rate_192k``
      - a stream plays at that rate
    * - ``cover_state_disabled``, ``cover_state_waiting``, ``cover_state_aligning``, ``cover_state_playing``
@@ -349,13 +351,17 @@ The cover points are concurrent ``cover property`` statements in ``bmcr_tb_cover
      - a commit of an enabled stream whose shadow, as written over APB, breaks that rule of the commit check
    * - ``cover_fifo_full``, ``cover_fifo_empty``
      - an enabled codec port's FIFO has no free entry, or all 16 free
-   * - ``cover_arb_bypass_over_write``, ``cover_arb_write_over_tap``, ``cover_arb_tap_over_write``
-     - an ingress write waits while no tap read is granted (a bypass read holds the port), or a write and a tap read request the port in one cycle and the write or the tap read is granted
+   * - ``cover_arb_bypass_over_write``, ``cover_arb_bypass_over_tap``
+     - an ingress data write, or a tap read, waits while the other is not granted, so a bypass read holds the port
+   * - ``cover_arb_write_over_tap``, ``cover_arb_tap_over_write``
+     - a data write and a tap read request the port in one cycle and the write, or the tap read, is granted
+   * - ``cover_arb_fill_waits``
+     - a zero-fill write waits behind a bypass read, a data write or a tap read
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` has not yet completed the whole list in one run within its time limit, and it does not run in CI. The figures below were taken on the RTL as it stood before the area work and the fault fixes of this release, not on the released RTL. The figures below were measured with the models and the report script of ``make coverage`` on seed 1, running the tests in batches and merging their data with ``verilator_coverage``. All 75 tests passed under Verilator, and the figures merge the data of all 75. The cover points were counted in a build in which each packet-kind point still summed the four streams, so the per-stream points have not been counted yet. No line is excluded.
+The figures below come from one run of ``make coverage`` on this release with seed 1 and ``COV_JOBS=3``, on a machine loaded to between 15 and 40 on 8 cores. They were taken before the run's last four tests had ended (``fill_offset``, ``fill_offset_minus``, ``lock_time_1ms_minus`` and ``meas_count_plus1000``), so the data of those four is missing. All but ``meas_count_plus1000`` are known failures, whose data would not count. The twelve resampler precision tests ran without SciPy on the path and failed in their check script. Their checks were then run on the saved outputs with NumPy and SciPy, all twelve passed, and their data is merged. ``packet_kinds`` was added after the run had started, and its data comes from a run of that test alone from a build of the same sources. The figures merge 93 tests. No line is excluded.
 
 .. list-table::
    :header-rows: 1
@@ -365,12 +371,35 @@ Coverage results
      - result
    * - lines of ``rtl/``
      - 90 %
-     - 98.3 % (2,407 of 2,449)
+     - 97.8 % (2,456 of 2,510)
    * - branches of ``rtl/``
      - 90 %
-     - 97.4 % (1,718 of 1,764)
-   * - cover points, packet kinds summed over the streams
+     - 97.0 % (1,878 of 1,936)
+   * - cover points
      - every point hit
-     - 43 of 43
+     - 69 of 70
 
-The top-level testbench simulates 55 to 160 us of simulated time a second under Verilator, depending on the load of the machine. The list holds about 400 ms of top-level simulated time, so a run takes 40 minutes to two hours of CPU time, and ``fill_settle`` alone needs 6 to 16 minutes, which is over the 10 minutes that the coverage run is allowed. A profile of ``ref_bypass`` puts about 30 % of that time in Verilator's run-time lookups of assertion control, made once for every evaluation of a concurrent assertion.
+The one cover point not hit is ``cover_arb_fill_waits``. No test makes a zero-fill write wait yet: the gaps of the tests are one or two packets long, and their few fill writes met no other request of the port.
+
+Six tests failed under Verilator that pass in the simulator. ``formal_props`` and ``formal_props_swapped`` failed because a draw inside a truncated remainder gave the harness's random jobs start slots beyond their depth, and the job shape assumption failed. The harness now draws each field into a variable first, and both tests pass under Verilator and, with the same stimulus as before, in the simulator. ``bringup_random``, ``ref_bypass_random``, ``reset_bclk_random`` and ``reset_core_random`` start every flop of the model from a random value, and under Verilator the disabled port 3 plays data in its first frame after the bit-clock reset. ``reset_core_random`` also ramps port 0 away from any gap before its core reset. These four are open, and they fail ``make coverage``. The known failures that ran (``commit_random``, ``period_bounds``, ``lock_time_1ms``, ``unit_servo_lock_time_1ms``, ``unit_rate_overshoot``, ``unit_timebase_reset``, ``unit_timebase_random`` and ``unit_timebase_tick``) failed under Verilator as in the simulator, and none passed.
+
+Run time
+~~~~~~~~
+
+A profile of ``bringup`` under Verilator put about 18 % of the run time in the assertion control lookups and about 17 % in the evaluation of the active region's triggers, most of which are the gated clocks of the register lanes and FIFOs (206 triggers, 22 with every gate open). Nearly all of the RTL is evaluated in the active region, because the clock comes from a process of the testbench. The rest is the RTL's own evaluation and its coverage counters. The testbench's processes showed up as a few percent (the cover checker's commit model about 1 %, the resumption of waiting processes under 2 %, string formatting and memory allocation under 1 %), so no testbench construct was rewritten for speed. Explicit X assignments cost nothing measurable at run time, so ``--x-assign unique`` is kept. ``--threads`` was not tried, because the run keeps every core busy with one test each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - ``bringup``, 2.39 ms simulated
+   * - C++ at ``-O1``, test bodies at ``-O1``, lookups as generated
+     - 24.1 CPU s, 99 us per CPU second
+   * - hot files at ``-O2``, test bodies at ``-O0``
+     - 23.2 CPU s, 103 us per CPU second
+   * - as above, each lookup cached
+     - 11.1 CPU s, 215 us per CPU second
+
+The three ``bringup`` runs were made at machine loads between 20 and 30 on 8 cores, which inflates CPU time by an amount that changes with the load, so the steps between them are approximate. The cached lookups gave far more than the profile's 18 %, and the cause of the difference was not looked into. Over the top-level tests of the coverage run, the model with the cached lookups simulated 95 to 244 us per CPU second (``back_to_back_events`` and ``ref_bypass``, over 1 ms of simulated time each). Under the load of that run each test got between a quarter and a half of a core, so the wall-clock rate was 35 to 160 us a second.
+
+The top-level build took 615 s of wall time and about 290 CPU seconds with ``COV_JOBS=2`` at a load of about 24. Its longest single step is the compile of the largest test-body file at ``-O0``, about 55 CPU seconds.
