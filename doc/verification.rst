@@ -361,7 +361,7 @@ The cover points are concurrent ``cover property`` statements in ``bmcr_tb_cover
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``make coverage`` on this release with seed 1 and ``COV_JOBS=3``, on a machine loaded to between 15 and 40 on 8 cores. They were taken before the run's last four tests had ended (``fill_offset``, ``fill_offset_minus``, ``lock_time_1ms_minus`` and ``meas_count_plus1000``), so the data of those four is missing. All but ``meas_count_plus1000`` are known failures, whose data would not count. The twelve resampler precision tests ran without SciPy on the path and failed in their check script. Their checks were then run on the saved outputs with NumPy and SciPy, all twelve passed, and their data is merged. ``packet_kinds`` was added after the run had started, and its data comes from a run of that test alone from a build of the same sources. The figures merge 93 tests. No line is excluded.
+The figures below come from one run of ``make coverage`` on this release with seed 1 and ``COV_JOBS=3``, on a machine loaded to between 15 and 40 on 8 cores. The run took 6,054 s of wall time and 6,947 CPU seconds, 1,877 s of it the build. ``fill_offset``, ``fill_offset_minus`` and ``meas_count_plus1000`` reached the 900 s time-out of a test under that load, so their data is missing, and the first two are known failures, whose data would not count. The twelve resampler precision tests ran without SciPy on the path and failed in their check script. Their checks were then run on the saved outputs with NumPy and SciPy, all twelve passed, and their data is merged. ``packet_kinds`` was added after the run had started, and its data comes from a run of that test alone from a build of the same sources. The figures merge 93 tests. No line is excluded.
 
 .. list-table::
    :header-rows: 1

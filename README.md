@@ -90,7 +90,7 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | layout: worst hold slack, core clock and bit clock, WC | 0 ps or more | 34 ps and 70 ps | `make pnr` |
 | layout: worst hold slack, core clock and bit clock, BC | 0 ps or more | 16 ps and 32 ps | `make pnr` |
 | formal proofs | every proof passes | 7 of 7 (3 unbounded, 4 bounded, depths in the verification document) | `make formal` |
-| line and branch coverage of the RTL | 90 % each | 97.8 % and 97.0 % over the 93 tests that had passed before the four longest tests of a run of the whole list ended, 69 of 70 cover points hit (`cover_arb_fill_waits` is not) | `make coverage`, before its last four tests ended |
+| line and branch coverage of the RTL | 90 % each | 97.8 % and 97.0 % over the 93 tests that passed in a run of the whole list, with the precision checks rerun with SciPy and `packet_kinds` run alone, 69 of 70 cover points hit (`cover_arb_fill_waits` is not) | `make coverage` |
 | mutants | every row killed, proved equivalent or waived (at most two) | 22 killed, 2 proved equivalent, 1 waived, 5 surviving of 30 | `make mutants MUTANTS=all` |
 
 ## Known issues
@@ -107,7 +107,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - `unit_rate_overshoot`: with each unit test run as a process of its own, the drawn stimulus changed and one stream's ratio ends 0.8 ppm from the model's, outside the test's 0.5 ppm tolerance. Not analysed.
 - Review findings not fixed (the design review document has each): lock runs of the servo survive a change of reference, a realignment and holdover (C8); a measurement record across a change of reference has no defined output (C9); `FILL` runs one period ahead of the fill loop's use of it (C10); the rate estimator takes the frame period when a measurement starts (C3); `FREQ_LIMIT` above about 3,906 ppm stops the measurements (C4).
 - Mutants m15, m24, m39, m41 and m45 survive their tests and are not in CI. m24 is equivalent by reasoning but not proved, and m45 is left with one partition unproved by the equivalence checker.
-- `make coverage` does not fit the CI budget of about 12 minutes on 8 cores. The top-level testbench simulates 95 to 244 us of simulated time per CPU second under Verilator, about 170 on most tests, the lists hold about 1.1 s of top-level simulated time, about 6,500 CPU seconds, and `meas_count_plus1000` alone simulates about 170 ms (a lock, 25 ms of settling and a window of 130 ms), about 1,000 CPU seconds in either simulator. That is more than the 900 s time-out of a test, so the target fails on that time-out, and `make test` on this machine timed the test out too. On this machine, loaded to between 25 and 40 on 8 cores, the build of the six models took 1,877 s with `COV_JOBS=3`, and the coverage figures above were taken from the one run of the whole list on this release before its four longest tests had ended.
+- `make coverage` does not fit the CI budget of about 12 minutes on 8 cores. The top-level testbench simulates 95 to 244 us of simulated time per CPU second under Verilator, about 170 on most tests, the lists hold about 1.1 s of top-level simulated time, about 6,500 CPU seconds, and `meas_count_plus1000` alone simulates about 170 ms (a lock, 25 ms of settling and a window of 130 ms), about 1,000 CPU seconds in either simulator. That is more than the 900 s time-out of a test, so the target fails on that time-out, and `make test` on this machine timed the test out too. On this machine, loaded to between 25 and 40 on 8 cores, the build of the six models took 1,877 s with `COV_JOBS=3`, and the one run of the whole list on this release took 6,054 s of wall time and 6,947 CPU seconds with `COV_JOBS=3`. In it `fill_offset`, `fill_offset_minus` and `meas_count_plus1000` reached the 900 s time-out, so the target failed.
 - `bringup_random`, `ref_bypass_random`, `reset_bclk_random` and `reset_core_random` fail under Verilator, whose random start of every flop makes the disabled port 3 play data in its first frame after the bit-clock reset, and `reset_core_random` also ramps port 0 away from any gap. They pass in the simulator. They fail `make coverage` and are not yet analysed.
 - No test makes a zero-fill write of the ingress wait for the jitter-buffer port, so the cover point `cover_arb_fill_waits` is not hit.
 - Timestamps one group apart or closer at a ratio above one (96 and 192 kHz with short packets) do not each give a measurement: a timestamp passed in a group that already holds a record is dropped.
