@@ -57,8 +57,8 @@ Beatrice-MCR is a synchronous audio networking listener block in SystemVerilog. 
 | `make test SEED=5` | the same on another seed | |
 | `make test TEST=ref_switch` | one test | |
 | `make formal` | the SymbiYosys proofs in `dv/formal` | yes |
-| `make test-verilator TEST=registers` | one test under Verilator | `registers` and `back_to_back_events` |
-| `make coverage` | every listed test under Verilator, line and branch coverage of the RTL and the cover points | no, see the known issues |
+| `make test-verilator TEST=registers` | one test under Verilator, from the build of `make coverage` | no, `make coverage` runs every test |
+| `make coverage` | every test in `dv/tests/*.list` under Verilator, `COV_JOBS` at a time (every core unless set), merged line and branch coverage of the RTL and the cover points; a failing test listed in `dv/tests/known_failures.txt` does not fail the run | yes |
 | `make mutants` | the mutant rows marked for CI | yes |
 | `make synth` | synthesis of the whole block for ASAP7 at the slow corner, with its report | no |
 | `make pnr` | synthesis, then layout of the whole block under the OpenROAD flow scripts at the WC and BC corners, with its report | no |
@@ -66,7 +66,7 @@ Beatrice-MCR is a synchronous audio networking listener block in SystemVerilog. 
 | `make gate-bringup` | after `make pnr`: the `bringup` test on the synthesized and the routed netlist with the cell models | no |
 | `make gate-reset-x` | after `make pnr`: each netlist started from unknown values, through reset, checking that every control output is known | no |
 
-`.ci/run` runs the targets marked for CI. On a clean clone on 8 cores it took about 15 minutes: lint and elab a few seconds, test 353 s, formal 114 s, the Verilator build with its first test 296 s and the second test 10 s, and mutants 99 s. The resampler precision checks need NumPy and SciPy, which the CI script installs from PyPI. The team's synthesis, layout, simulation and equivalence tools, their versions and the step each one runs are listed in `tools/README.rst`.
+`.ci/run` runs the targets marked for CI. Before `make coverage` joined it, it took about 15 minutes on a clean clone on 8 cores: lint and elab a few seconds, test 353 s, formal 114 s, the Verilator build with two tests 306 s, and mutants 99 s. `make coverage` takes the place of the two Verilator tests. It has not yet run to its end in CI or by hand on this release, so the time of the whole CI run is not known (see the known issues). The resampler precision checks need NumPy and SciPy, which the CI script installs from PyPI. The team's synthesis, layout, simulation and equivalence tools, their versions and the step each one runs are listed in `tools/README.rst`.
 
 The block is laid out whole, from `syn/config.mk` and `syn/bmcr.sdc`, because synthesis gives fewer than 40,000 standard cells.
 
@@ -97,7 +97,7 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | `bringup` on the synthesized and routed netlists | passes | pass on both, 9,614 checks, no failure, on the RTL of commit 0da4d92 | `make gate-bringup` |
 | control outputs known after reset from unknown values | every cycle checked | known on both netlists in all 40,000 core and 2,557 bit-clock cycles after reset release, on the RTL of commit 0da4d92 | `make gate-reset-x` |
 | formal proofs | every proof passes | 7 of 7 (3 unbounded, 4 bounded, depths in the verification document) | `make formal` |
-| line and branch coverage of the RTL | 90 % each | 98.3 % and 97.4 %, all 43 cover points hit, measured in batches on the RTL before the area work and the fault fixes, not on this release | `make coverage` in batches |
+| line and branch coverage of the RTL | 90 % each | 97.8 % and 97.0 % over the 93 tests that passed in a run of the whole list, with the precision checks rerun with SciPy and `packet_kinds` run alone, 69 of 70 cover points hit (`cover_arb_fill_waits` is not) | `make coverage` |
 | mutants | every row killed, proved equivalent or waived (at most two) | 23 killed, 3 proved equivalent, 2 waived, 2 surviving of 30 | `make mutants MUTANTS=all` |
 
 ## Known issues
@@ -112,7 +112,9 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - `fill_offset`, `fill_offset_minus`: 80 ms after the network delay moves by ten frames the ratio still sits at its clamp, which bounds the speed of the correction (ten samples at 48 kHz take at least 217 ms with the talker 40 ppm fast), so the tests' check point comes too early. Even later the sampled `FILL` lies up to half a packet from its mean, because it moves in steps of `PACKET_FRAMES`, so single reads stay outside +/-2 samples with 6-frame packets.
 - The fill sample of a resampled stream (`FILL` and the fill loop's input) moves in steps of `PACKET_FRAMES`, because the timestamped index starts a packet and the commit index moves by whole packets. A `FILL_TARGET` between two steps is held only as the mean of the samples (the unit specification, Fill).
 - Mutants m15 and m24 survive and are not in CI. No test catches m15, which finishes a lost group instead of skipping its remaining frames, and its unit differs at its own ports, so it cannot be proved equal. m24 is equivalent by reasoning, but its proof from reset got no answer within the time-out.
-- `make coverage` is not in CI: the whole list under Verilator needs 40 minutes to two hours of CPU time, mainly because the top-level testbench simulates only 55 to 160 us a second there. The coverage figures above were measured in batches on the RTL before the area work and the fault fixes, not on this release's RTL, and the tests listed as known failures are not excused by the coverage runner.
+- `make coverage` does not fit the CI budget of about 12 minutes on 8 cores. The top-level testbench simulates 95 to 244 us of simulated time per CPU second under Verilator, about 170 on most tests, the lists hold about 1.1 s of top-level simulated time, about 6,500 CPU seconds, and `meas_count_plus1000` alone simulates about 170 ms (a lock, 25 ms of settling and a window of 130 ms), about 1,000 CPU seconds in either simulator. That is more than the 900 s time-out of a test, so the target fails on that time-out, and `make test` on this machine timed the test out too. On this machine, loaded to between 25 and 40 on 8 cores, the build of the six models took 1,877 s with `COV_JOBS=3`, and the one run of the whole list on this release took 6,054 s of wall time and 6,947 CPU seconds with `COV_JOBS=3`. In it `fill_offset`, `fill_offset_minus` and `meas_count_plus1000` reached the 900 s time-out, so the target failed.
+- `bringup_random`, `ref_bypass_random`, `reset_bclk_random` and `reset_core_random` fail under Verilator, whose random start of every flop makes the disabled port 3 play data in its first frame after the bit-clock reset, and `reset_core_random` also ramps port 0 away from any gap. They pass in the simulator. They fail `make coverage` and are not yet analysed.
+- No test makes a zero-fill write of the ingress wait for the jitter-buffer port, so the cover point `cover_arb_fill_waits` is not hit.
 - Timestamps one group apart or closer at a ratio above one (96 and 192 kHz with short packets) do not each give a measurement: a timestamp passed in a group that already holds a record is dropped.
 - Layout: `make equiv` proves the synthesized and routed netlists equal to the RTL with the control rule off, so glitches on clocks and resets and the clock-domain crossings are not checked by the proof. `make gate-bringup` and `make gate-reset-x` pass on both netlists in simulations without timing. Not run: a simulation with the extracted delays, any gate-level test other than `bringup` and the start from unknown values, and a DRC or LVS check of the merged GDS outside the router. The hold margin at the BC corner is 16 ps.
 - The block has not been released: the known issues above stand against release 1.0.
