@@ -284,7 +284,7 @@ The figures come from the RTL before the trim counted 2^-8 ns, when the fill loo
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``. Each harness holds one unit, starts it from reset, leaves its inputs free apart from the stated assumptions and binds a property module to it, by name where a property needs an internal register. The properties are written as clocked assertions of one expression each, which both SymbiYosys and the simulators take, and the same modules run in the simulator in ``formal_props`` and ``formal_props_swapped`` (random stimulus that keeps to the assumptions, with the two clocks of the FIFO and the synchronizer in both speed orders) and, for the servo, rate estimator and ingress, bound into the top-level and unit testbenches. A proof that fails, ends undecided or runs out of time fails the target.
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``. Each harness holds one unit, starts it from reset, leaves its inputs free apart from the stated assumptions and binds a property module to it, by name where a property needs an internal register. The properties are written as clocked assertions of one expression each, which both SymbiYosys and the simulators take, and the modules of the FIFO, the synchronizer, the arbiter and the resampler run in the simulator in ``formal_props`` and ``formal_props_swapped`` (random stimulus that keeps to the assumptions, with the two clocks of the FIFO and the synchronizer in both speed orders). The property modules of the servo, the rate estimator and the ingress are not bound into any simulation, because their assumptions hold the frequency and fill limits constant, which several tests do not. A proof that fails, ends undecided or runs out of time fails the target.
 
 .. list-table::
    :header-rows: 1
