@@ -664,7 +664,9 @@ module bmcr_tb;
     for (int unsigned p = 0; p < NumStreams; p++) begin
       if (bclk_live > 4 && $isunknown({tdm_fsync[p], tdm_sdata[p]}))
         fail($sformatf("port %0d: unknown frame sync or data", p));
-      if (tdm_fsync[p] === 1'b1) begin
+      // no frame starts during the bit-clock reset. A flop whose reset starts low sees no reset
+      // edge in simulation and keeps its random start value up to its first clock edge.
+      if (tdm_fsync[p] === 1'b1 && bclk_rst_n === 1'b1) begin
         if (wclk_rise_settled && port_mode[p] != PortUnchecked) check_frame_timing(p, now);
         if (codec_current[p] != null) begin
           codec_align_cut_slot(codec_current[p]);
