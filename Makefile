@@ -28,7 +28,7 @@ header-test:
 coverage:
 	python3 dv/coverage/run.py $(BUILD)/coverage $(SEED)
 
-# one test under Verilator, from the same build as coverage
+# one test or a comma-separated list under Verilator, from the same build as coverage
 test-verilator:
 	@test -n "$(TEST)" || { echo "test-verilator needs TEST=name"; exit 1; }
 	python3 dv/coverage/run.py $(BUILD)/coverage $(SEED) $(TEST)

@@ -250,7 +250,7 @@ def order(tests):
 
 def main():
     if len(sys.argv) not in (3, 4):
-        fail("usage: run.py BUILD_DIR SEED [TEST]")
+        fail("usage: run.py BUILD_DIR SEED [TEST[,TEST...]]")
     sys.stdout.reconfigure(line_buffering=True)
     build = pathlib.Path(sys.argv[1]).resolve()
     seed = sys.argv[2]
@@ -264,9 +264,11 @@ def main():
 
     tests = read_tests()
     if only:
-        tests = [test for test in tests if test[0] == only]
-        if not tests:
-            fail(f"no test named '{only}'")
+        names = only.split(",")
+        for name in names:
+            if not any(test[0] == name for test in tests):
+                fail(f"no test named '{name}'")
+        tests = [test for test in tests if test[0] in names]
     known = read_known_failures()
     models = sorted({(test[1], test[2]) for test in tests})
     binaries = build_models(build, models, jobs)
