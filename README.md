@@ -57,8 +57,8 @@ Beatrice-MCR is a synchronous audio networking listener block in SystemVerilog. 
 | `make test SEED=5` | the same on another seed | |
 | `make test TEST=ref_switch` | one test | |
 | `make formal` | the SymbiYosys proofs in `dv/formal` | yes |
-| `make test-verilator TEST=registers` | one test under Verilator, from the build of `make coverage` | no, `make coverage` runs every test |
-| `make coverage` | every test in `dv/tests/*.list` under Verilator, `COV_JOBS` at a time (every core unless set), merged line and branch coverage of the RTL and the cover points; a failing test listed in `dv/tests/known_failures.txt` does not fail the run | yes |
+| `make test-verilator TEST=registers` | one test, or a comma-separated list, under Verilator, from the build of `make coverage` | yes, with `registers`, `back_to_back_events`, `bringup_random`, `reset_bclk_random` and `reset_core_random` |
+| `make coverage` | every test in `dv/tests/*.list` under Verilator, `COV_JOBS` at a time (every core unless set), merged line and branch coverage of the RTL and the cover points; a failing test listed in `dv/tests/known_failures.txt` does not fail the run | no, see the known issues |
 | `make mutants` | the mutant rows marked for CI | yes |
 | `make synth` | synthesis of the whole block for ASAP7 at the slow corner, with its report | no |
 | `make pnr` | synthesis, then layout of the whole block under the OpenROAD flow scripts at the WC and BC corners, with its report | no |
@@ -89,10 +89,10 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | multipliers in the Yosys statistics | exactly 2 | 2 | `make synth` |
 | worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | 38 ps, and 10 ps in the synthesis estimate of the layout | `make synth` |
 | worst setup slack, bit clock at 40,690 ps | 0 ps or more | 10,247 ps | `make synth` |
-| layout: unrouted nets, router DRC violations | none | 0 and 0 | `make pnr` |
-| layout: worst setup slack, core clock, WC and BC | 0 ps or more | 288 ps and 933 ps | `make pnr` |
-| layout: worst hold slack, core clock and bit clock, WC | 0 ps or more | 34 ps and 70 ps | `make pnr` |
-| layout: worst hold slack, core clock and bit clock, BC | 0 ps or more | 16 ps and 32 ps | `make pnr` |
+| layout: unrouted nets, router DRC violations | none | 0 and 0, on the RTL of commit 0da4d92 | `make pnr` |
+| layout: worst setup slack, core clock, WC and BC | 0 ps or more | 288 ps and 933 ps, on the RTL of commit 0da4d92 | `make pnr` |
+| layout: worst hold slack, core clock and bit clock, WC | 0 ps or more | 34 ps and 70 ps, on the RTL of commit 0da4d92 | `make pnr` |
+| layout: worst hold slack, core clock and bit clock, BC | 0 ps or more | 16 ps and 32 ps, on the RTL of commit 0da4d92 | `make pnr` |
 | synthesized and routed netlists equal to the RTL | proved | both equivalent, one whole-block proof each (178 s and 161 s), with the control rule off, so glitches and clock-domain crossings are not checked, on the RTL of commit 0da4d92 | `make equiv` |
 | `bringup` on the synthesized and routed netlists | passes | pass on both, 9,614 checks, no failure, on the RTL of commit 0da4d92 | `make gate-bringup` |
 | control outputs known after reset from unknown values | every cycle checked | known on both netlists in all 40,000 core and 2,557 bit-clock cycles after reset release, on the RTL of commit 0da4d92 | `make gate-reset-x` |
@@ -113,8 +113,13 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - The fill sample of a resampled stream (`FILL` and the fill loop's input) moves in steps of `PACKET_FRAMES`, because the timestamped index starts a packet and the commit index moves by whole packets. A `FILL_TARGET` between two steps is held only as the mean of the samples (the unit specification, Fill).
 - Mutants m15 and m24 survive and are not in CI. No test catches m15, which finishes a lost group instead of skipping its remaining frames, and its unit differs at its own ports, so it cannot be proved equal. m24 is equivalent by reasoning, but its proof from reset got no answer within the time-out.
 - `make coverage` does not fit the CI budget of about 12 minutes on 8 cores. The top-level testbench simulates 95 to 244 us of simulated time per CPU second under Verilator, about 170 on most tests, the lists hold about 1.1 s of top-level simulated time, about 6,500 CPU seconds, and `meas_count_plus1000` alone simulates about 170 ms (a lock, 25 ms of settling and a window of 130 ms), about 1,000 CPU seconds in either simulator. That is more than the 900 s time-out of a test, so the target fails on that time-out, and `make test` on this machine timed the test out too. On this machine, loaded to between 25 and 40 on 8 cores, the build of the six models took 1,877 s with `COV_JOBS=3`, and the one run of the whole list on this release took 6,054 s of wall time and 6,947 CPU seconds with `COV_JOBS=3`. In it `fill_offset`, `fill_offset_minus` and `meas_count_plus1000` reached the 900 s time-out, so the target failed.
-- `bringup_random`, `ref_bypass_random`, `reset_bclk_random` and `reset_core_random` fail under Verilator, whose random start of every flop makes the disabled port 3 play data in its first frame after the bit-clock reset, and `reset_core_random` also ramps port 0 away from any gap. They pass in the simulator. They fail `make coverage` and are not yet analysed.
-- No test makes a zero-fill write of the ingress wait for the jitter-buffer port, so the cover point `cover_arb_fill_waits` is not hit.
+- The property modules of the servo, the rate estimator and the ingress run only in their proofs, not in any simulation, because their assumptions hold `FREQ_LIMIT` and `FILL_LIMIT` constant, which several tests do not.
+- The mutant m41 is waived on the evidence of tests, not of a proof: it changes only a negative sample at mute shift 24, and three tests that play negative samples through merged gaps, a start inside the ramp and a 192 kHz realignment pass with it.
+- Three word-clock edges at 0, 256 and 512 bit clocks (a glitch with the next edge not held off) still give an extra period start. No test covers that case.
+- `fill_settle` cannot see a `FILL_TARGET` error of less than half a packet in `FILL`, because the sample moves in whole packets; only its `RATIO` check catches such an error. `lock_time_1ms` passes with acquisition gains a few steps off their reset values, because the servo scales the gains to the measurement interval.
+- `FREQ_LIMIT` saturates at `0x00F0_0000` (about 3,662 ppm), which keeps the word-clock periods inside the scheduler's check only while the synthesizer stays within 100 ppm of its nominal frequency. A time increment of 256 ns or more is always taken as a step of the local time.
+- Under Verilator a reset synchronizer whose output starts at zero makes no edge, so the flops behind it keep their random start values until their first clock edge. The codec monitor starts no frame while the bit-clock reset is asserted for that reason, and any new monitor of outputs during a reset needs the same guard.
+- A resampled stream that plays sample codes at a moving ratio is tracked weakly by the testbench, because a code ramp's outputs also fit read positions a few hundredths of a sample away, and they hide single-sample errors of about one LSB. `commit_random` therefore gives the resampled streams random samples.
 - Timestamps one group apart or closer at a ratio above one (96 and 192 kHz with short packets) do not each give a measurement: a timestamp passed in a group that already holds a record is dropped.
 - Layout: `make equiv` proves the synthesized and routed netlists equal to the RTL with the control rule off, so glitches on clocks and resets and the clock-domain crossings are not checked by the proof. `make gate-bringup` and `make gate-reset-x` pass on both netlists in simulations without timing. Not run: a simulation with the extracted delays, any gate-level test other than `bringup` and the start from unknown values, and a DRC or LVS check of the merged GDS outside the router. The hold margin at the BC corner is 16 ps.
 - The block has not been released: the known issues above stand against release 1.0.
