@@ -146,8 +146,8 @@ These faults were found in the block as built, by review of its behaviour and by
    * - F8
      - The time base pulsed ``edge_o`` after a core reset released with the word clock high, stamped the first rise after a reset up to half an increment late, and pulsed ``tick_o`` three cycles after the cycle that reaches the grid point.
      - major
-     - Not fixed. Listed as known issues.
-     - ``unit_timebase_reset``, ``unit_timebase_random``, ``unit_timebase_tick`` (fail, listed as known issues), ``unit_timebase_reset_low``
+     - The word-clock synchronizer and its last-sample flop reset high, so a word clock high at the release gives no edge until it has been sampled low. The advance is taken from the local time as it arrives, so the first rise is stamped with the first increment and the tick comes one cycle after the cycle that reaches the grid point, a latency the unit specification states.
+     - ``unit_timebase_reset``, ``unit_timebase_random``, ``unit_timebase_tick``, ``unit_timebase_reset_low``
 
 Review of the area plan
 -----------------------
