@@ -110,6 +110,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - Servo before holdover: the last word, proportional term included, is held for `HOLDOVER_TICKS` (10 ms) after the reference is lost, which with the tracking gains is about 1 ppm per ns of the last phase error. The first update after holdover or after a late first measurement uses the gains for 24 ticks or more, which are far smaller.
 - Servo half-frame test: while unlocked the servo discards a measurement beyond half a frame of `period_i` as it stands when the measurement is compared, six cycles or more after it arrives, and not the period that the measurement carries. A word-clock glitch in between shrinks the bound and can cause a realignment that was not needed.
 - `fill_offset`, `fill_offset_minus`: 80 ms after the network delay moves by ten frames the ratio still sits at its clamp, which bounds the speed of the correction (ten samples at 48 kHz take at least 217 ms with the talker 40 ppm fast), so the tests' check point comes too early. Even later the sampled `FILL` lies up to half a packet from its mean, because it moves in steps of `PACKET_FRAMES`, so single reads stay outside +/-2 samples with 6-frame packets.
+- `packet_kinds`: after the packet faults on stream 3, `DISCONT_COUNT` of stream 3 reads 2 where the model counts 1. The test passed on the RTL before this release's time base, scheduler, servo and rate estimator changes, and the cause is not found.
 - The fill sample of a resampled stream (`FILL` and the fill loop's input) moves in steps of `PACKET_FRAMES`, because the timestamped index starts a packet and the commit index moves by whole packets. A `FILL_TARGET` between two steps is held only as the mean of the samples (the unit specification, Fill).
 - Mutants m15 and m24 survive and are not in CI. No test catches m15, which finishes a lost group instead of skipping its remaining frames, and its unit differs at its own ports, so it cannot be proved equal. m24 is equivalent by reasoning, but its proof from reset got no answer within the time-out.
 - `make coverage` does not fit the CI budget of about 12 minutes on 8 cores. The top-level testbench simulates 95 to 244 us of simulated time per CPU second under Verilator, about 170 on most tests, the lists hold about 1.1 s of top-level simulated time, about 6,500 CPU seconds, and `meas_count_plus1000` alone simulates about 170 ms (a lock, 25 ms of settling and a window of 130 ms), about 1,000 CPU seconds in either simulator. That is more than the 900 s time-out of a test, so the target fails on that time-out, and `make test` on this machine timed the test out too. On this machine, loaded to between 25 and 40 on 8 cores, the build of the six models took 1,877 s with `COV_JOBS=3`, and the one run of the whole list on this release took 6,054 s of wall time and 6,947 CPU seconds with `COV_JOBS=3`. In it `fill_offset`, `fill_offset_minus` and `meas_count_plus1000` reached the 900 s time-out, so the target failed.
