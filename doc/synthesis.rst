@@ -44,7 +44,7 @@ The target reads the routed database with extracted parasitics and writes ``$(BU
 Whole-block layout
 ~~~~~~~~~~~~~~~~~~
 
-The block is under the whole-block limit in synthesis and is laid out whole. The macro placer puts the ten tall macros side by side along the lower and right edges and the timestamp store near the upper right corner, and the run takes a few minutes on four cores, synthesis included. The figures below come from one run of ``make pnr`` on the RTL before the rate estimator's loop state went behind clock gates, when synthesis gave 39,247 cells, and have not been measured again since.
+The block is under the whole-block limit in synthesis and is laid out whole. The macro placer puts the ten tall macros side by side along the lower and right edges and the timestamp store near the upper right corner, and the run takes a few minutes on four cores, synthesis included. The figures below come from one run of ``make pnr`` on the RTL of commit 4ecdb41 with three cores.
 
 .. list-table::
    :header-rows: 1
@@ -54,23 +54,23 @@ The block is under the whole-block limit in synthesis and is laid out whole. The
      - result
    * - standard cells after synthesis
      - fewer than 40,000 for a whole-block layout
-     - 39,247
+     - 38,063
    * - logic cells after layout, clock tree and repair buffers included
      -
-     - 45,399 (7,104 um2)
+     - 44,621 (7,023 um2)
    * - tie cells after layout
      -
-     - 1,152
+     - 1,190
    * - fill, decap, tap and end cells
      -
-     - 88,492
+     - 89,309
    * - macros
      -
      - 11 (34,231 um2)
    * - core area
      -
      - 62,429 um2
-   * - unrouted nets, of 48,500
+   * - unrouted nets, of 47,737
      - none
      - 0
    * - router DRC violations
@@ -78,22 +78,22 @@ The block is under the whole-block limit in synthesis and is laid out whole. The
      - 0
    * - worst setup slack, core clock, WC and BC
      - 0 ps or more
-     - 288 ps and 933 ps
+     - 282 ps and 907 ps
    * - worst hold slack, core clock, WC and BC
      - 0 ps or more
-     - 34 ps and 16 ps
+     - 47 ps and 19 ps
    * - worst setup slack, bit clock, WC and BC
      - 0 ps or more
-     - 10,111 ps and 10,230 ps
+     - 10,117 ps and 10,234 ps
    * - worst hold slack, bit clock, WC and BC
      - 0 ps or more
-     - 70 ps and 32 ps
+     - 69 ps and 31 ps
 
 Before the area work the block, then 50,583 cells in synthesis and past the limit, was laid out whole once as a trial with the same settings. It also routed with no DRC violation and met setup and hold at both corners (321 ps and 689 ps of setup slack on the core clock), with 56,660 logic cells after layout.
 
-In that layout the worst setup path of the core clock at WC runs between two bits of the ingress's header register, and at BC from ``apb_req_i`` to ``apb_rsp_o`` within the 30% of the period that each port's delay leaves. The worst hold paths are flop-to-flop stages with little logic between them in the resampler, the scheduler and the port synchronizers. The flow's own final report gives the same worst setup slack and no slew, capacitance or fanout violation.
+In the layout of this RTL the worst setup path of the core clock at WC runs from ``time_i`` into the time base's advance register, and at BC from ``apb_req_i`` to ``apb_rsp_o`` within the 30% of the period that each port's delay leaves. The worst hold paths are flop-to-flop stages with little logic between them in the resampler, the scheduler and the port synchronizers. The flow's own final report gives the same worst setup slack and no slew, capacitance or fanout violation.
 
-Layout adds cells to the netlist: the 39,247 cells of synthesis became 45,399 logic cells, mostly buffers for hold, the clock tree and the ports. In the trial before the area work, 4,219 buffers were added (1,883 of them for hold, 351 in the clock tree and 303 at the ports). Note also that ASAP7's only flop with an asynchronous reset has a set pin as well, which the netlist ties high on every such flop. The flow gives each tied pin its own tie cell at floorplan and merges them during placement, so 1,152 remain.
+Layout adds cells to the netlist: the 38,063 cells of synthesis became 44,621 logic cells, mostly buffers for hold, the clock tree and the ports. In the trial before the area work, 4,219 buffers were added (1,883 of them for hold, 351 in the clock tree and 303 at the ports). Note also that ASAP7's only flop with an asynchronous reset has a set pin as well, which the netlist ties high on every such flop. The flow gives each tied pin its own tie cell at floorplan and merges them during placement, so 1,190 remain.
 
 Sign-off checks
 ~~~~~~~~~~~~~~~
@@ -121,7 +121,7 @@ Two faults were planted in copies of the routed netlist to see the check fail. W
      - rising edge of ``bclk_i``
      - at least 2,048 bit-clock cycles (2,557 as the test ends)
 
-The figures below were measured on the RTL of commit 0da4d92, from one run of ``make pnr`` followed by each target with seed 1.
+The figures below were measured on the RTL of commit 4ecdb41, from one run of ``make pnr`` followed by each target with seed 1. The planted faults above were run on the layout of commit 0da4d92.
 
 .. list-table::
    :header-rows: 1
@@ -133,19 +133,19 @@ The figures below were measured on the RTL of commit 0da4d92, from one run of ``
    * - synthesized netlist equal to the RTL
      - ``make equiv``
      - proved
-     - equivalent in 178 s, 32,107 compare points, none open
+     - equivalent in 150 s, 32,133 compare points, none open
    * - routed netlist equal to the RTL
      - ``make equiv``
      - proved
-     - equivalent in 161 s, 32,107 compare points, none open
+     - equivalent in 53 s, 32,133 compare points, none open
    * - ``bringup`` on the synthesized netlist
      - ``make gate-bringup``
      - passes
-     - pass, 9,614 checks and no failure over 2,386 us, in 235 s
+     - pass, 9,614 checks and no failure over 2,386 us, in 141 s
    * - ``bringup`` on the routed netlist
      - ``make gate-bringup``
      - passes
-     - pass, 9,614 checks and no failure over 2,386 us, in 179 s
+     - pass, 9,614 checks and no failure over 2,386 us, in 193 s
    * - control outputs known after reset from unknown values, synthesized netlist
      - ``make gate-reset-x``
      - every cycle checked

@@ -414,7 +414,7 @@ The cover points are concurrent ``cover property`` statements in ``bmcr_tb_cover
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``make coverage`` on this release with seed 1 and ``COV_JOBS=3``, on a machine loaded to between 15 and 40 on 8 cores. The run took 6,054 s of wall time and 6,947 CPU seconds, 1,877 s of it the build. ``fill_offset``, ``fill_offset_minus`` and ``meas_count_plus1000`` reached the 900 s time-out of a test under that load, so their data is missing, and the first two are known failures, whose data would not count. The twelve resampler precision tests ran without SciPy on the path and failed in their check script. Their checks were then run on the saved outputs with NumPy and SciPy, all twelve passed, and their data is merged. ``packet_kinds`` was added after the run had started, and its data comes from a run of that test alone from a build of the same sources. The figures merge 93 tests. No line is excluded.
+The figures below come from one run of ``make coverage`` with seed 1 on the RTL before this release's fault fixes (time base, servo, rate estimator, framer and register unit), so they are not figures of this release's RTL. It ran with ``COV_JOBS=3`` on a machine loaded to between 15 and 40 on 8 cores. The run took 6,054 s of wall time and 6,947 CPU seconds, 1,877 s of it the build. ``fill_offset``, ``fill_offset_minus`` and ``meas_count_plus1000`` reached the 900 s time-out of a test under that load, so their data is missing, and the first two are known failures, whose data would not count. The twelve resampler precision tests ran without SciPy on the path and failed in their check script. Their checks were then run on the saved outputs with NumPy and SciPy, all twelve passed, and their data is merged. ``packet_kinds`` was added after the run had started, and its data comes from a run of that test alone from a build of the same sources. The figures merge 93 tests. No line is excluded.
 
 .. list-table::
    :header-rows: 1
@@ -432,9 +432,9 @@ The figures below come from one run of ``make coverage`` on this release with se
      - every point hit
      - 69 of 70
 
-The one cover point not hit is ``cover_arb_fill_waits``. No test makes a zero-fill write wait yet: the gaps of the tests are one or two packets long, and their few fill writes met no other request of the port.
+The one cover point not hit in that run is ``cover_arb_fill_waits``, because the gaps of the tests then were one or two packets long and their few fill writes met no other request of the port. ``fill_waits``, run alone under Verilator with ``make test-verilator TEST=fill_waits``, hits it 237 times.
 
-Six tests failed under Verilator that pass in the simulator. ``formal_props`` and ``formal_props_swapped`` failed because a draw inside a truncated remainder gave the harness's random jobs start slots beyond their depth, and the job shape assumption failed. The harness now draws each field into a variable first, and both tests pass under Verilator and, with the same stimulus as before, in the simulator. ``bringup_random``, ``ref_bypass_random``, ``reset_bclk_random`` and ``reset_core_random`` start every flop of the model from a random value, and under Verilator the disabled port 3 plays data in its first frame after the bit-clock reset. ``reset_core_random`` also ramps port 0 away from any gap before its core reset. These four are open, and they fail ``make coverage``. The known failures that ran (``commit_random``, ``period_bounds``, ``lock_time_1ms``, ``unit_servo_lock_time_1ms``, ``unit_rate_overshoot``, ``unit_timebase_reset``, ``unit_timebase_random`` and ``unit_timebase_tick``) failed under Verilator as in the simulator, and none passed.
+Six tests failed under Verilator that pass in the simulator. ``formal_props`` and ``formal_props_swapped`` failed because a draw inside a truncated remainder gave the harness's random jobs start slots beyond their depth, and the job shape assumption failed. The harness now draws each field into a variable first, and both tests pass under Verilator and, with the same stimulus as before, in the simulator. ``bringup_random``, ``ref_bypass_random``, ``reset_bclk_random`` and ``reset_core_random`` start every flop of the model from a random value, and under Verilator the disabled port 3 plays data in its first frame after the bit-clock reset. ``reset_core_random`` also ramps port 0 away from any gap before its core reset. The cause was in the testbench: a reset synchronizer whose output starts at zero makes no edge in Verilator, so the output flops behind it kept their random values until their first clock edge, and the codec monitor read that as a frame. The codec monitor now starts no frame while the bit-clock reset is asserted, and the four tests pass under Verilator. The known failures that ran (``commit_random``, ``period_bounds``, ``lock_time_1ms``, ``unit_servo_lock_time_1ms``, ``unit_rate_overshoot``, ``unit_timebase_reset``, ``unit_timebase_random`` and ``unit_timebase_tick``) failed under Verilator as in the simulator, and none passed.
 
 Run time
 ~~~~~~~~

@@ -80,6 +80,7 @@ int unsigned fill_waits_cycles;
 int unsigned fill_waits_writes;
 bit fill_waits_words[int unsigned];
 
+`ifndef BMCR_NETLIST
 always @(posedge clk) begin
   if (fill_waits_watch && dut.jb_wr_valid === 1'b1 && dut.jb_wr.fill === 1'b1) begin
     if (dut.jb_wr_ready === 1'b1) begin
@@ -94,6 +95,7 @@ always @(posedge clk) begin
     end
   end
 end
+`endif
 
 task automatic test_fill_waits();
   watchdog_cycles = 64'd2_500_000;

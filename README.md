@@ -66,7 +66,7 @@ Beatrice-MCR is a synchronous audio networking listener block in SystemVerilog. 
 | `make gate-bringup` | after `make pnr`: the `bringup` test on the synthesized and the routed netlist with the cell models | no |
 | `make gate-reset-x` | after `make pnr`: each netlist started from unknown values, through reset, checking that every control output is known | no |
 
-`.ci/run` runs the targets marked for CI. Before `make coverage` joined it, it took about 15 minutes on a clean clone on 8 cores: lint and elab a few seconds, test 353 s, formal 114 s, the Verilator build with two tests 306 s, and mutants 99 s. `make coverage` takes the place of the two Verilator tests. It has not yet run to its end in CI or by hand on this release, so the time of the whole CI run is not known (see the known issues). The resampler precision checks need NumPy and SciPy, which the CI script installs from PyPI. The team's synthesis, layout, simulation and equivalence tools, their versions and the step each one runs are listed in `tools/README.rst`.
+`.ci/run` runs the targets marked for CI. On a clean clone on 8 cores it took 17 minutes: lint 3 s, elab under a second, test 606 s, formal 107 s, the Verilator build with its five tests 154 s, and mutants 174 s. The resampler precision checks need NumPy and SciPy, which the CI script installs from PyPI. The team's synthesis, layout, simulation and equivalence tools, their versions and the step each one runs are listed in `tools/README.rst`.
 
 The block is laid out whole, from `syn/config.mk` and `syn/bmcr.sdc`, because synthesis gives fewer than 40,000 standard cells.
 
@@ -89,16 +89,16 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | multipliers in the Yosys statistics | exactly 2 | 2 | `make synth` |
 | worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | 38 ps, and 10 ps in the synthesis estimate of the layout | `make synth` |
 | worst setup slack, bit clock at 40,690 ps | 0 ps or more | 10,247 ps | `make synth` |
-| layout: unrouted nets, router DRC violations | none | 0 and 0, on the RTL of commit 0da4d92 | `make pnr` |
-| layout: worst setup slack, core clock, WC and BC | 0 ps or more | 288 ps and 933 ps, on the RTL of commit 0da4d92 | `make pnr` |
-| layout: worst hold slack, core clock and bit clock, WC | 0 ps or more | 34 ps and 70 ps, on the RTL of commit 0da4d92 | `make pnr` |
-| layout: worst hold slack, core clock and bit clock, BC | 0 ps or more | 16 ps and 32 ps, on the RTL of commit 0da4d92 | `make pnr` |
-| synthesized and routed netlists equal to the RTL | proved | both equivalent, one whole-block proof each (178 s and 161 s), with the control rule off, so glitches and clock-domain crossings are not checked, on the RTL of commit 0da4d92 | `make equiv` |
-| `bringup` on the synthesized and routed netlists | passes | pass on both, 9,614 checks, no failure, on the RTL of commit 0da4d92 | `make gate-bringup` |
-| control outputs known after reset from unknown values | every cycle checked | known on both netlists in all 40,000 core and 2,557 bit-clock cycles after reset release, on the RTL of commit 0da4d92 | `make gate-reset-x` |
+| layout: unrouted nets, router DRC violations | none | 0 and 0 | `make pnr` |
+| layout: worst setup slack, core clock, WC and BC | 0 ps or more | 282 ps and 907 ps | `make pnr` |
+| layout: worst hold slack, core clock and bit clock, WC | 0 ps or more | 47 ps and 69 ps | `make pnr` |
+| layout: worst hold slack, core clock and bit clock, BC | 0 ps or more | 19 ps and 31 ps | `make pnr` |
+| synthesized and routed netlists equal to the RTL | proved | both equivalent, one whole-block proof each (150 s and 53 s), with the control rule off, so glitches and clock-domain crossings are not checked | `make equiv` |
+| `bringup` on the synthesized and routed netlists | passes | pass on both, 9,614 checks, no failure | `make gate-bringup` |
+| control outputs known after reset from unknown values | every cycle checked | known on both netlists in all 40,000 core and 2,557 bit-clock cycles after reset release | `make gate-reset-x` |
 | formal proofs | every proof passes | 7 of 7 (3 unbounded, 4 bounded, depths in the verification document) | `make formal` |
-| line and branch coverage of the RTL | 90 % each | 97.8 % and 97.0 % over the 93 tests that passed in a run of the whole list, with the precision checks rerun with SciPy and `packet_kinds` run alone, 69 of 70 cover points hit (`cover_arb_fill_waits` is not) | `make coverage` |
-| mutants | every row killed, proved equivalent or waived (at most two) | 23 killed, 3 proved equivalent, 2 waived, 2 surviving of 30 | `make mutants MUTANTS=all` |
+| line and branch coverage of the RTL | 90 % each | 97.8 % and 97.0 % over the 93 tests that passed in one run of the whole list, 69 of 70 cover points hit, on the RTL before this release's fault fixes; `cover_arb_fill_waits` is hit 237 times by `fill_waits` run alone | `make coverage`, `make test-verilator TEST=fill_waits` |
+| mutants | every row killed, proved equivalent or waived (at most two) | 23 killed, 3 proved equivalent, 2 waived, 2 surviving of 30, on the RTL before the servo and rate estimator changes; the 28 rows marked for CI are killed, proved or waived on this release | `make mutants MUTANTS=all`, `make mutants` |
 
 ## Known issues
 
@@ -113,7 +113,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - `packet_kinds`: after the packet faults on stream 3, `DISCONT_COUNT` of stream 3 reads 2 where the model counts 1. The test passed on the RTL before this release's time base, scheduler, servo and rate estimator changes, and the cause is not found.
 - The fill sample of a resampled stream (`FILL` and the fill loop's input) moves in steps of `PACKET_FRAMES`, because the timestamped index starts a packet and the commit index moves by whole packets. A `FILL_TARGET` between two steps is held only as the mean of the samples (the unit specification, Fill).
 - Mutants m15 and m24 survive and are not in CI. No test catches m15, which finishes a lost group instead of skipping its remaining frames, and its unit differs at its own ports, so it cannot be proved equal. m24 is equivalent by reasoning, but its proof from reset got no answer within the time-out.
-- `make coverage` does not fit the CI budget of about 12 minutes on 8 cores. The top-level testbench simulates 95 to 244 us of simulated time per CPU second under Verilator, about 170 on most tests, the lists hold about 1.1 s of top-level simulated time, about 6,500 CPU seconds, and `meas_count_plus1000` alone simulates about 170 ms (a lock, 25 ms of settling and a window of 130 ms), about 1,000 CPU seconds in either simulator. That is more than the 900 s time-out of a test, so the target fails on that time-out, and `make test` on this machine timed the test out too. On this machine, loaded to between 25 and 40 on 8 cores, the build of the six models took 1,877 s with `COV_JOBS=3`, and the one run of the whole list on this release took 6,054 s of wall time and 6,947 CPU seconds with `COV_JOBS=3`. In it `fill_offset`, `fill_offset_minus` and `meas_count_plus1000` reached the 900 s time-out, so the target failed.
+- `make coverage` is not in CI and has not run to its end on this release. The lists hold about 1.1 s of top-level simulated time, which Verilator runs at 95 to 244 us a CPU second, so a whole run needs about 6,500 CPU seconds, and the one whole run, on the RTL before this release's fault fixes with `COV_JOBS=3` on a loaded machine, took 6,054 s of wall time. In that run `fill_offset`, `fill_offset_minus` and `meas_count_plus1000` reached the 900 s time-out of a test, and a time-out fails the target, known failure or not. `meas_count_plus1000` has since been cut to about 62 ms of simulated time, and the random-start failures under Verilator were a testbench fault, now fixed. CI runs five short tests under Verilator instead.
 - The property modules of the servo, the rate estimator and the ingress run only in their proofs, not in any simulation, because their assumptions hold `FREQ_LIMIT` and `FILL_LIMIT` constant, which several tests do not.
 - The mutant m41 is waived on the evidence of tests, not of a proof: it changes only a negative sample at mute shift 24, and three tests that play negative samples through merged gaps, a start inside the ramp and a 192 kHz realignment pass with it.
 - Three word-clock edges at 0, 256 and 512 bit clocks (a glitch with the next edge not held off) still give an extra period start. No test covers that case.
@@ -122,5 +122,5 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - Under Verilator a reset synchronizer whose output starts at zero makes no edge, so the flops behind it keep their random start values until their first clock edge. The codec monitor starts no frame while the bit-clock reset is asserted for that reason, and any new monitor of outputs during a reset needs the same guard.
 - A resampled stream that plays sample codes at a moving ratio is tracked weakly by the testbench, because a code ramp's outputs also fit read positions a few hundredths of a sample away, and they hide single-sample errors of about one LSB. `commit_random` therefore gives the resampled streams random samples.
 - Timestamps one group apart or closer at a ratio above one (96 and 192 kHz with short packets) do not each give a measurement: a timestamp passed in a group that already holds a record is dropped.
-- Layout: `make equiv` proves the synthesized and routed netlists equal to the RTL with the control rule off, so glitches on clocks and resets and the clock-domain crossings are not checked by the proof. `make gate-bringup` and `make gate-reset-x` pass on both netlists in simulations without timing. Not run: a simulation with the extracted delays, any gate-level test other than `bringup` and the start from unknown values, and a DRC or LVS check of the merged GDS outside the router. The hold margin at the BC corner is 16 ps.
+- Layout: `make equiv` proves the synthesized and routed netlists equal to the RTL with the control rule off, so glitches on clocks and resets and the clock-domain crossings are not checked by the proof. `make gate-bringup` and `make gate-reset-x` pass on both netlists in simulations without timing. Not run: a simulation with the extracted delays, any gate-level test other than `bringup` and the start from unknown values, and a DRC or LVS check of the merged GDS outside the router. The hold margin at the BC corner is 19 ps.
 - The block has not been released: the known issues above stand against release 1.0.
