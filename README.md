@@ -112,6 +112,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - `fill_offset`, `fill_offset_minus`: 80 ms after the network delay moves by ten frames the ratio still sits at its clamp, which bounds the speed of the correction (ten samples at 48 kHz take at least 217 ms with the talker 40 ppm fast), so the tests' check point comes too early. Even later the sampled `FILL` lies up to half a packet from its mean, because it moves in steps of `PACKET_FRAMES`, so single reads stay outside +/-2 samples with 6-frame packets.
 - `packet_kinds`: after the packet faults on stream 3, `DISCONT_COUNT` of stream 3 reads 2 where the model counts 1. The test passed on the RTL before this release's time base, scheduler, servo and rate estimator changes, and the cause is not found.
 - The fill sample of a resampled stream (`FILL` and the fill loop's input) moves in steps of `PACKET_FRAMES`, because the timestamped index starts a packet and the commit index moves by whole packets. A `FILL_TARGET` between two steps is held only as the mean of the samples (the unit specification, Fill).
+- `FILL` shows its sample from the frame that records it, one period before the fill loop takes it, and shows a sample that the loop never uses when that group is then missed (review finding C10, stated and not changed, to keep the scheduler's area).
 - Mutants m15 and m24 survive and are not in CI. No test catches m15, which finishes a lost group instead of skipping its remaining frames, and its unit differs at its own ports, so it cannot be proved equal. m24 is equivalent by reasoning, but its proof from reset got no answer within the time-out.
 - `make coverage` is not in CI and has not run to its end on this release. The lists hold about 1.1 s of top-level simulated time, which Verilator runs at 95 to 244 us a CPU second, so a whole run needs about 6,500 CPU seconds, and the one whole run, on the RTL before this release's fault fixes with `COV_JOBS=3` on a loaded machine, took 6,054 s of wall time. In that run `fill_offset`, `fill_offset_minus` and `meas_count_plus1000` reached the 900 s time-out of a test, and a time-out fails the target, known failure or not. `meas_count_plus1000` has since been cut to about 62 ms of simulated time, and the random-start failures under Verilator were a testbench fault, now fixed. CI runs five short tests under Verilator instead.
 - The property modules of the servo, the rate estimator and the ingress run only in their proofs, not in any simulation, because their assumptions hold `FREQ_LIMIT` and `FILL_LIMIT` constant, which several tests do not.
