@@ -39,6 +39,8 @@ Two monitors are bound to the servo and the rate estimator and record every meas
 
 Reference samples encode their stream, channel and index, so the codec models prove that no sample is played twice or skipped once the stream is at full level, and that the mute ramp moves by one step per frame. Resampled outputs are compared with the resampler model applied to the samples that the talker sent, at the read position that the ratio gives.
 
+The model classifies each packet against the tail and horizon that the scheduler publishes to the ingress, sampled in the cycle in which the packet's first beat is taken, and ignores them after a start or resynchronization until play valid has been low, as the Beatrice-MCR unit specification states in section Ingress. This view is the one input of the model taken from the design. A resampled stream's floor(x) cannot be read back from its codec output, because the output of a code ramp matches sample codes far from the read position. In ``packet_kinds`` on seed 1 an estimate from the output lay about 67 frames behind the published floor(x) and then fell back by a further 68 frames at a gap, which made the model drop a packet as an overrun that the ingress rightly accepted. The position itself is checked by the output comparisons. A netlist run has no such signal and estimates the view from the codec output instead.
+
 Tests
 -----
 
@@ -81,6 +83,8 @@ Tests
      - reset values, access types, ``pslverr``, byte strobes, W1C, counters, commit refusals, coefficient read-back
    * - ``back_to_back_events``
      - every ordered pair of gap, duplicate, late, malformed, disabled-stream and in-sequence packets, 0 to 40 idle cycles apart, on every event bit and counter
+   * - ``play_view_bounds``
+     - on the reference and on a resampled stream, a packet at the horizon (late) and one past it (discontinuity), a first frame at the tail plus D (dropped whole) and one short of it (the gap and one frame commit, the rest is cut), each placed against the published tail just after it moves
    * - ``index_wrap``
      - reference and resampled streams across index 0x8000_0000 and across zero
    * - ``lock_time``, ``lock_time_minus``

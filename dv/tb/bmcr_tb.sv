@@ -325,6 +325,9 @@ module bmcr_tb;
     copy.first_frame = packet.first_frame;
     copy.beats = packet.beats;
     copy.first_beat_time = packet.first_beat_time;
+    copy.play_seen = packet.play_seen;
+    copy.play = packet.play;
+    copy.play_low_cycles = packet.play_low_cycles;
     return copy;
   endfunction
 
@@ -434,6 +437,24 @@ module bmcr_tb;
     return -1;
   endfunction
 
+  // The ingress classifies a packet against the tail and horizon that the scheduler publishes,
+  // and a resampled stream's floor(x) cannot be read back from its codec output, so the view is
+  // sampled in mid-cycle where the design is visible. The cycles with play valid low are
+  // counted, because the ingress ignores the view after a start until valid has been low.
+  bit play_seen;
+  bmcr_play_pub_t play_mid[NumStreams];
+  longint unsigned play_low_cycles[NumStreams];
+
+`ifndef BMCR_NETLIST
+  always @(negedge clk) begin
+    play_seen = 1'b1;
+    for (int s = 0; s < NumStreams; s++) begin
+      play_mid[s] = dut.play_pub[s];
+      if (dut.play_pub[s].valid !== 1'b1) play_low_cycles[s]++;
+    end
+  end
+`endif
+
   task automatic axis_drive(bmcr_packet packet);
     logic [LaneW-1:0] lane;
     bmcr_axis_user_t user;
@@ -460,7 +481,12 @@ module bmcr_tb;
         axis_stall_cycles++;
         @(posedge clk);
       end
-      if (b == 0) packet.first_beat_time = time_value;
+      if (b == 0) begin
+        packet.first_beat_time = time_value;
+        packet.play_seen = play_seen;
+        packet.play = play_mid[packet.tuser_stream];
+        packet.play_low_cycles = play_low_cycles[packet.tuser_stream];
+      end
       axis_beats++;
     end
     axis_sent.push_back(packet);

@@ -390,6 +390,10 @@ package bmcr_tb_pkg;
     longint unsigned first_frame;
     logic [SampleW-1:0] beats[$];
     logic [LocalTimeW-1:0] first_beat_time;
+    // published playout view of the packet's stream while its first beat was taken
+    bit play_seen;
+    bmcr_play_pub_t play;
+    longint unsigned play_low_cycles;
   endclass
 
   // one decoded codec frame

@@ -66,6 +66,25 @@ function automatic bmcr_model_pkg::play_view_t errors_play_view(int unsigned s);
   return view;
 endfunction
 
+// cycles with play valid low up to the first beat of the stream's latest start
+longint unsigned errors_anchor_low_cycles[NumStreams];
+
+// The published view of the packet's first beat (the Beatrice-MCR unit specification, Ingress,
+// Behaviour). After a start or resynchronization the tail still belongs to the old anchor and
+// is ignored until play valid has been low.
+function automatic bmcr_model_pkg::play_view_t errors_packet_view(bmcr_packet packet);
+  bmcr_model_pkg::play_view_t view;
+  int unsigned s;
+  s = packet.tuser_stream;
+  view = '{valid: 0, tail: '0, horizon: '0};
+  if (packet.play.valid !== 1'b1) return view;
+  if (packet.play_low_cycles <= errors_anchor_low_cycles[s]) return view;
+  view.valid = 1;
+  view.tail = packet.play.tail;
+  view.horizon = packet.play.horizon;
+  return view;
+endfunction
+
 // model feed: every packet the driver sent, in order, with the local time of its first beat
 function automatic void errors_apply(bmcr_packet packet);
   bmcr_model_pkg::packet_result_t result;
@@ -77,8 +96,17 @@ function automatic void errors_apply(bmcr_packet packet);
   s = packet.tuser_stream;
   beats = new[packet.beats.size()];
   foreach (packet.beats[b]) beats[b] = packet.beats[b];
-  view = errors_play_view(s);
-  if (view.valid) errors_model.streams[s].retire_timestamps(view.horizon);
+
+  // heads are popped at the read position, the tail plus 31
+  if (packet.play_seen) begin
+    view = errors_packet_view(packet);
+    if (view.valid) begin
+      errors_model.streams[s].retire_timestamps(view.tail + IndexW'(HistoryTaps));
+    end
+  end else begin
+    view = errors_play_view(s);
+    if (view.valid) errors_model.streams[s].retire_timestamps(view.horizon);
+  end
   result = errors_model.packet(
       s,
       packet.first_index,
@@ -87,6 +115,9 @@ function automatic void errors_apply(bmcr_packet packet);
       packet.first_beat_time[LocalTimeW-1:FracW],
       view
   );
+  if (result.action inside {bmcr_model_pkg::PktStart, bmcr_model_pkg::PktResync}) begin
+    errors_anchor_low_cycles[s] = packet.play_low_cycles;
+  end
   channels = errors_model.active_cfg[s].channels;
   for (int unsigned k = 0; k < result.frames_written; k++) begin
     if (beats[k*channels] != 0) errors_lookup[s][beats[k*channels]] = packet.first_index + k;
@@ -1580,6 +1611,136 @@ task automatic test_back_to_back_events();
   note($sformatf("back_to_back_events: %0d pairs", pairs));
 endtask
 
+// play_view_bounds: packets exactly on the overrun and late-by-index bounds of the reference
+// and of a resampled stream, placed against the tail and horizon that the scheduler publishes
+localparam int unsigned BoundsDepth = 192;
+
+typedef enum int {
+  BoundHorizon,
+  BoundPastHorizon,
+  BoundOverrun,
+  BoundLastRoom
+} errors_bound_e;
+
+// presentation time of index n on the talker's timeline
+function automatic logic [63:0] errors_timeline_pres(int unsigned s, logic [IndexW-1:0] index);
+  logic [IndexW-1:0] newest;
+  real offset_ns;
+  newest = talker_newest[s];
+  offset_ns = real'(int'(index - newest)) * ErrorsFrameNs;
+  return history_due[s][newest%HistoryDepth] - 64'(stream_cfg[s].latency_ns) +
+      64'(longint'(offset_ns));
+endfunction
+
+// One packet on a bound, sent just after the tail has moved, so that the view of its first
+// beat is the one it was placed against. Returns the first index.
+task automatic errors_send_bound(int unsigned s, errors_bound_e bound,
+                                 output logic [IndexW-1:0] index);
+  bmcr_packet packet;
+  bmcr_play_pub_t view;
+  logic [63:0] pres_ns;
+  view = play_mid[s];
+  while (play_mid[s].tail == view.tail) @(negedge clk);
+  view = play_mid[s];
+  case (bound)
+    BoundHorizon: index = view.horizon;
+    BoundPastHorizon: index = view.horizon + 1;
+    BoundOverrun: index = view.tail + IndexW'(BoundsDepth);
+    default: index = view.tail + IndexW'(BoundsDepth - 1);
+  endcase
+
+  // the duplicates carry a due time well ahead, so that no rule before the index rules applies
+  if (bound inside {BoundHorizon, BoundPastHorizon}) pres_ns = local_ns_now() + 64'd200_000;
+  else pres_ns = errors_timeline_pres(s, index);
+  packet = errors_packet(s, index, 6, 2, pres_ns);
+  errors_send(packet);
+  check(
+      packet.play_seen && packet.play.valid === 1'b1 && packet.play.tail == view.tail &&
+            packet.play.horizon == view.horizon,
+      $sformatf(
+      "stream %0d %s: the first beat saw tail %0d horizon %0d, placed against %0d and %0d",
+      s,
+      bound.name(),
+      packet.play.tail,
+      packet.play.horizon,
+      view.tail,
+      view.horizon
+      ));
+endtask
+
+task automatic test_play_view_bounds();
+  logic [IndexW-1:0] index;
+  logic [IndexW-1:0] commit;
+  logic [31:0] late;
+  logic [31:0] discont;
+  watchdog_cycles = 64'd5_000_000;
+  for (int unsigned s = 0; s < 2; s++) begin
+    stream_cfg[s] = stream_on(2, Rate48k, 400 * s, BoundsDepth, 48, 6, 1_000_000);
+    talker_cfg[s] = talker_default(PayloadCode, 6, 32'(rng.next()));
+    port_mode[s]  = PortUnchecked;
+  end
+  errors_model.reset();
+  errors_bringup(0);
+  errors_feed_start();
+  start_talkers(1'b0);
+  wait_us(1600.0);
+  errors_expect_ingress("start-up");
+  errors_expect_state(0, StPlaying, "start-up");
+  errors_expect_state(1, StPlaying, "start-up");
+  errors_clear_all();
+
+  // the resampled stream first, because a jump of the reference disturbs its loops
+  for (int s = 1; s >= 0; s--) begin
+
+    // first index at the horizon: late; one past it: a discontinuity
+    late = errors_model.late_count[s];
+    discont = errors_model.discont_count[s];
+    errors_send_bound(s, BoundHorizon, index);
+    check(errors_model.late_count[s] == late + 1 && errors_model.discont_count[s] == discont,
+          $sformatf("model: stream %0d index %0d at the horizon is not late", s, index));
+    errors_expect_ingress($sformatf("stream %0d at the horizon", s));
+    errors_send_bound(s, BoundPastHorizon, index);
+    check(errors_model.late_count[s] == late + 1 && errors_model.discont_count[s] == discont + 1,
+          $sformatf("model: stream %0d index %0d past the horizon is not a discontinuity", s, index
+          ));
+    errors_expect_ingress($sformatf("stream %0d one past the horizon", s));
+    errors_clear_all();
+
+    // first frame at the tail plus D: dropped whole, the commit index stays
+    commit = errors_model.streams[s].commit_index;
+    errors_send_bound(s, BoundOverrun, index);
+    check(
+        errors_model.events[s][bmcr_model_pkg::EventOverrun] &&
+              !errors_model.events[s][bmcr_model_pkg::EventMissing],
+        $sformatf(
+        "model: stream %0d index %0d at the tail plus D is not dropped by overrun", s, index));
+    check(
+        int'(errors_model.streams[s].commit_index - commit) >= 0 &&
+              int'(errors_model.streams[s].commit_index - commit) <= 12,
+        "model: the packet at the tail plus D moved the commit index");
+    errors_expect_ingress($sformatf("stream %0d at the tail plus D", s));
+    errors_clear_all();
+
+    // first frame one short of it: the gap and that frame commit, the next frame is cut
+    errors_send_bound(s, BoundLastRoom, index);
+    check(
+        errors_model.events[s][bmcr_model_pkg::EventOverrun] &&
+              errors_model.events[s][bmcr_model_pkg::EventMissing] &&
+              errors_model.streams[s].commit_index == index + 1,
+        $sformatf(
+        "model: stream %0d index %0d one short of the tail plus D is not a gap cut after one frame",
+        s,
+        index
+        ));
+    errors_expect_ingress($sformatf("stream %0d one short of the tail plus D", s));
+  end
+
+  // the talkers fall behind the commit index until they catch up
+  wait_us(3000.0);
+  errors_expect_ingress("at the end");
+  stop_talkers();
+endtask
+
 // a playing stream with no event other than a lock change of its rate loop
 task automatic errors_expect_quiet(int unsigned s, string what);
   logic [31:0] data;
@@ -1687,6 +1848,7 @@ task automatic tests_errors_run(input string name, output bit found);
     "missed_group": test_missed_group();
     "registers": test_registers();
     "back_to_back_events": test_back_to_back_events();
+    "play_view_bounds": test_play_view_bounds();
     "index_wrap": test_index_wrap();
     default: found = 1'b0;
   endcase
