@@ -85,6 +85,8 @@ Tests
      - every ordered pair of gap, duplicate, late, malformed, disabled-stream and in-sequence packets, 0 to 40 idle cycles apart, on every event bit and counter
    * - ``play_view_bounds``
      - on the reference and on a resampled stream, a packet at the horizon (late) and one past it (discontinuity), a first frame at the tail plus D (dropped whole) and one short of it (the gap and one frame commit, the rest is cut), each placed against the published tail just after it moves
+   * - ``late_index_pairs``
+     - an in-sequence packet and a packet late by index on a playing reference, in both orders and 0 to 40 idle cycles apart, on every event bit and counter
    * - ``index_wrap``
      - reference and resampled streams across index 0x8000_0000 and across zero
    * - ``lock_time``, ``lock_time_minus``

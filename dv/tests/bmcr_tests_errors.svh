@@ -1741,6 +1741,78 @@ task automatic test_play_view_bounds();
   stop_talkers();
 endtask
 
+// late_index_pairs: an in-sequence packet and a packet late by index on a playing reference,
+// in both orders and 0 to 40 idle cycles apart, with every EVENTS bit and counter checked
+task automatic test_late_index_pairs();
+  logic [IndexW-1:0] start;
+  logic [63:0] base_ns;
+  int unsigned sent;
+  int unsigned seen;
+  int unsigned mismatches;
+  int unsigned gap_seen[41];
+  string failed[2];
+  bmcr_packet accepted;
+  bmcr_packet late;
+  bmcr_packet packet_a;
+  bmcr_packet packet_b;
+  watchdog_cycles = 64'd8_000_000;
+  stream_cfg[0]   = stream_on(2, Rate48k, 0, 192, 0, 30, 250_000);
+  for (int unsigned s = 0; s < NumStreams; s++) port_mode[s] = s == 0 ? PortUnchecked : PortSilent;
+  errors_model.reset();
+  errors_bringup(0);
+  errors_feed_start();
+  start   = 32'(rng.next());
+  base_ns = local_ns_now() + 64'd100_000;
+  sent    = 0;
+  errors_send_in_time(start, base_ns, sent, 90, 25);
+  errors_expect_state(0, StPlaying, "in time");
+
+  for (int order = 0; order < 2; order++) begin
+    failed[order] = "";
+    for (int unsigned spacing = 0; spacing <= 40; spacing++) begin
+
+      // the in-sequence packet goes when it is due to, so the stream keeps playing
+      while (local_ns_now() + 64'($rtoi(
+          25.0 * ErrorsFrameNs
+      )) < base_ns + 64'(stream_cfg[0].latency_ns) + 64'($rtoi(
+          real'(sent) * ErrorsFrameNs
+      ))) begin
+        wait_us(5.0);
+      end
+      errors_clear_all();
+      accepted =
+          errors_packet(0, start + sent, 6, 2, base_ns + 64'($rtoi(real'(sent) * ErrorsFrameNs)));
+      late = errors_packet(0, play_mid[0].horizon - 12, 6, 2, local_ns_now() + 64'd400_000);
+      packet_a = order == 0 ? accepted : late;
+      packet_b = order == 0 ? late : accepted;
+      errors_send_pair(packet_a, packet_b, spacing, seen);
+      sent += 6;
+      if (seen <= 40) gap_seen[seen]++;
+      check(
+          errors_model.late_count[0] == 1 && errors_model.discont_count[0] == 0 &&
+                errors_model.streams[0].commit_index == start + sent,
+          $sformatf(
+          "model: order %0d with %0d idle cycles is not one late packet and one accepted",
+          order,
+          seen
+          ));
+      errors_compare_stream(0, $sformatf("order %0d, %0d idle cycles", order, seen), EventsAll,
+                            mismatches);
+      if (mismatches > 0) failed[order] = {failed[order], $sformatf(" %0d", seen)};
+    end
+  end
+  errors_expect_state(0, StPlaying, "at the end");
+  foreach (failed[order]) begin
+    if (failed[order] != "") begin
+      note($sformatf(
+           "late_index_pairs: order %0d differs from the model at gaps%s", order, failed[order]));
+    end
+  end
+  for (int unsigned g = 0; g <= 40; g++) begin
+    check(gap_seen[g] > 0, $sformatf("late_index_pairs: no pair with %0d idle cycles", g));
+  end
+endtask
+
 // a playing stream with no event other than a lock change of its rate loop
 task automatic errors_expect_quiet(int unsigned s, string what);
   logic [31:0] data;
@@ -1849,6 +1921,7 @@ task automatic tests_errors_run(input string name, output bit found);
     "registers": test_registers();
     "back_to_back_events": test_back_to_back_events();
     "play_view_bounds": test_play_view_bounds();
+    "late_index_pairs": test_late_index_pairs();
     "index_wrap": test_index_wrap();
     default: found = 1'b0;
   endcase
