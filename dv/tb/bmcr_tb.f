@@ -7,3 +7,9 @@ dv/tb/bmcr_tb_pkg.sv
 dv/tb/bmcr_tb_monitors.sv
 dv/tb/bmcr_tb.sv
 dv/tb/bmcr_tb_cover.sv
+dv/formal/bmcr_servo_props.sv
+dv/formal/bmcr_servo_bind.sv
+dv/formal/bmcr_rate_est_props.sv
+dv/formal/bmcr_rate_est_bind.sv
+dv/formal/bmcr_ingress_props.sv
+dv/formal/bmcr_ingress_bind.sv

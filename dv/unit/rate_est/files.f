@@ -2,4 +2,6 @@ rtl/bmcr_pkg.sv
 rtl/bmcr_clock_gate.sv
 rtl/bmcr_rate_est.sv
 dv/model/bmcr_loop_model_pkg.sv
+dv/formal/bmcr_rate_est_props.sv
+dv/formal/bmcr_rate_est_bind.sv
 dv/unit/rate_est/bmcr_rate_est_tb.sv

@@ -1,4 +1,6 @@
 rtl/bmcr_pkg.sv
 rtl/bmcr_servo.sv
 dv/model/bmcr_loop_model_pkg.sv
+dv/formal/bmcr_servo_props.sv
+dv/formal/bmcr_servo_bind.sv
 dv/unit/servo/bmcr_servo_tb.sv
