@@ -6,7 +6,6 @@ module bmcr_servo_props
     input logic                       idle,
     input logic                       tick_write,
     input logic                       update,
-    input logic                       enter_holdover,
     input bmcr_loop_ctl_t             loop_ctl_i,
     input logic signed    [FreqW-1:0] integral_q,
     input logic signed    [FreqW-1:0] output_q,
@@ -28,20 +27,17 @@ module bmcr_servo_props
   logic signed [FreqW-1:0] output_bound_q;
   logic signed [FreqW-1:0] output_bound;
   logic        [FreqW-1:0] output_last_q;
-  logic signed [FreqW-1:0] word_bound_q;
   logic                    fresh_write;
-  logic                    hold_write;
-  logic                    hold_write_q;
   logic                    output_written;
 
   assign tick_limit = (applied_limit_q > tick_limit_q) ? applied_limit_q : tick_limit_q;
   assign fresh_write = tick_write && update;
-  assign hold_write = tick_write && enter_holdover;
 
   // The output of an update is written one cycle ahead of the tick write, and it
-  // stays written when the enable drops in between. A change of the value marks
-  // that write.
-  assign output_written = fresh_write || hold_write_q || output_q != output_last_q;
+  // stays written when the enable drops in between. A tick that holds the output
+  // at the integrator writes it together with the word. A change of the value marks
+  // both writes.
+  assign output_written = fresh_write || output_q != output_last_q;
   assign output_bound = output_written ? write_limit_q : output_bound_q;
 
   // limits of 2^31 or more act as 2^31 - 1, from the cycle after the register write
@@ -60,8 +56,6 @@ module bmcr_servo_props
       integral_bound_q <= '0;
       output_bound_q   <= '0;
       output_last_q    <= '0;
-      hold_write_q     <= 1'b0;
-      word_bound_q     <= '0;
     end else begin
       tick_limit_q  <= idle ? applied_limit_q : tick_limit;
       write_limit_q <= tick_limit;
@@ -70,10 +64,6 @@ module bmcr_servo_props
       end
       output_bound_q <= output_bound;
       output_last_q  <= output_q;
-      hold_write_q   <= hold_write;
-      if (tick_write) begin
-        word_bound_q <= hold_write ? tick_limit : output_bound;
-      end
     end
   end
 
@@ -85,8 +75,9 @@ module bmcr_servo_props
   assert property (@(posedge clk_i) !rst_ni || (output_q <= output_bound
       && output_q >= -output_bound));
 
+  // the word carries the output as the tick left it
   p_servo_word_clamp :
   assert property (@(posedge clk_i) !rst_ni || !freq_valid_o
-      || (freq_o <= word_bound_q && freq_o >= -word_bound_q));
+      || (freq_o <= output_bound && freq_o >= -output_bound));
 
 endmodule
