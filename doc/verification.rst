@@ -35,7 +35,7 @@ The model packages are ``bmcr_model_pkg`` (registers, commit checks, the ingress
 
 The top-level testbench also runs on a netlist when ``BMCR_NETLIST`` is defined. It then instantiates ``bmcr_top`` without parameters and leaves out every bind and hierarchical reference into the RTL, and the fakeram macros are simulated with the models in ``dv/gate``. Only ``bringup`` is run that way.
 
-Two monitors are bound to the servo and the rate estimator and record every measurement at their ports (``ref_meas_i``, ``rate_meas_i``) for the top-level loop tests.
+Two monitors are bound to the servo and the rate estimator and record every measurement at their ports (``ref_meas_i``, ``rate_meas_i``) for the top-level loop tests. The property modules of the servo, the rate estimator and the ingress are bound to their units in every top-level test as well (section Formal proofs).
 
 Reference samples encode their stream, channel and index, so the codec models prove that no sample is played twice or skipped once the stream is at full level, and that the mute ramp moves by one step per frame. Resampled outputs are compared with the resampler model applied to the samples that the talker sent, at the read position that the ratio gives.
 
@@ -284,7 +284,7 @@ The figures come from the RTL before the trim counted 2^-8 ns, when the fill loo
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``. Each harness holds one unit, starts it from reset, leaves its inputs free apart from the stated assumptions and binds a property module to it, by name where a property needs an internal register. The properties are written as clocked assertions of one expression each, which both SymbiYosys and the simulators take, and the modules of the FIFO, the synchronizer, the arbiter and the resampler run in the simulator in ``formal_props`` and ``formal_props_swapped`` (random stimulus that keeps to the assumptions, with the two clocks of the FIFO and the synchronizer in both speed orders). The property modules of the servo, the rate estimator and the ingress are not bound into any simulation, because their assumptions hold the frequency and fill limits constant, which several tests do not. A proof that fails, ends undecided or runs out of time fails the target.
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``. Each harness holds one unit, starts it from reset, leaves its inputs free apart from the stated assumptions and binds a property module to it, by name where a property needs an internal register. The properties are written as clocked assertions of one expression each, which both SymbiYosys and the simulators take. A proof that fails, ends undecided or runs out of time fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -294,43 +294,85 @@ Formal proofs
      - properties
      - assumptions
      - kind
+     - in the simulator
    * - ``async_fifo``
      - port FIFO, 4 entries of 2 bits, two free clocks
      - nothing lost or duplicated and order kept (each popped entry equals the pushed entry of the same count), never read while empty, never written past full
      - no flush, and no reset after the start
      - unbounded (PDR)
+     - ``formal_props``, ``formal_props_swapped``
    * - ``toggle_sync``
      - toggle synchronizer, two free clocks
      - each pulse arrives exactly once, within three destination clock edges
      - the source sends again only once the last pulse has arrived
      - unbounded (PDR)
+     - ``formal_props``, ``formal_props_swapped``
    * - ``sched_arb``
      - jitter-buffer arbiter
      - one access a cycle, grants only to requesters, a bypass read in the cycle of its request, no idle cycle while a write or tap waits, a data write or a tap passed over at most once by the other, zero-fill writes last
      - none
      - unbounded (PDR)
+     - ``formal_props``, ``formal_props_swapped``
    * - ``resampler``
      - resampler, 8 taps per job
      - one result per job in job order, a job's result only after all of its taps, no tap read without a job that needs it
      - jobs and requests hold until taken, a job window of at least one tap inside its ring
      - bounded, 40 cycles
+     - ``formal_props``, ``formal_props_swapped``
    * - ``servo``
-     - media clock servo
-     - integrator, output and frequency word inside the frequency limit
-     - the limit does not change while the servo runs
+     - media clock servo, frequency limit free in every cycle
+     - integrator, output and frequency word inside the frequency limit that clamped them
+     - none
      - bounded, 40 cycles
+     - every ``bmcr_tb`` test, every ``unit_servo`` test
    * - ``rate_est``
-     - rate estimator, four streams, with the loop state of every stream cut (free at every step)
-     - every write of the ratio integrator and of the ratio offset inside 1,000 ppm, and every write of T and theta inside the fill limit, whatever the loop state before it
-     - the fill limit does not change while streams run
+     - rate estimator, four streams, with the loop state of every stream cut (free at every step) and the fill limit free in every cycle
+     - every write of the ratio integrator and of the ratio offset inside 1,000 ppm, and every write of T and theta inside the fill limit that clamped it, whatever the loop state before it
+     - none
      - bounded, 46 cycles
+     - every ``bmcr_tb`` test, every ``unit_rate`` test
    * - ``ingress``
      - ingress with its beat FIFO and timestamp store (store contents free)
      - every data and zero-fill write lies inside the ring of its packet, copied from the stream's active configuration
      - accepted partitions only, a configuration changes only with its restart pulse, beats hold until taken
      - bounded, 26 steps of half a cycle (13 core cycles), because the beat FIFO's clock gates sample their enables on the falling edge
+     - every ``bmcr_tb`` test
 
-The bounds are short because the tools slow down sharply with depth on these units. The rate estimator writes the loop state of each stream through clock gates, which a proof on one clock cannot follow, so its harness cuts that state and checks every write instead of the stored values. The stored values, which follow the writes through the gates, are checked in the simulator by the estimator's own assertions. Within 46 cycles a stream takes its first measurement and a second one runs to the write of its ratio offset, so every clamp is reached. The ingress bound covers the first packet's first writes (a cover run reaches the first data write at step 21). The address of each resampler tap (ring base plus the slot, wrapping at the depth) is checked in the simulator only, because the proof of it did not finish. Each proof was seen to fail on a fault planted in a copy of its unit (a FIFO that claims one more free entry, a read from the wrong entry, a synchronizer latency bound of one edge, a job that ends one tap early, a servo without its clamp, a rate estimator whose trim clamp never acts and one without its integrator clamp, which fail at steps 31 and 43, ring slots that do not wrap).
+Every property module also runs in the simulator. The harnesses of the FIFO, the synchronizer, the arbiter and the resampler instantiate their property modules, and ``formal_props`` and ``formal_props_swapped`` drive the four harnesses with random stimulus that keeps to the assumptions, with the two clocks of the FIFO and the synchronizer in both speed orders. The property modules of the servo, the rate estimator and the ingress are bound to their units by the bind files that the proofs read, so they run in every top-level test and in every test of the servo and rate estimator unit testbenches. A netlist run leaves these binds out. The ingress proof's assumptions are stimulus constraints and stay in its harness, because in the block the register file and the talker provide them.
+
+``FREQ_LIMIT`` and ``FILL_LIMIT`` can be written while the loops run, as several tests do. The clamp properties therefore hold while the limits change, and the proofs leave the limits free. A servo tick clamps the integrator and the output in different cycles, and the unit specification clamps a value only when it is written, never when the limit alone changes. Each stored value is therefore held to the largest frequency limit in force from the last idle cycle before the tick that wrote it to the cycle of the write, and it keeps that bound until it is written again. The frequency word carries the output as the tick leaves it and is held to the same bound. The rate estimator compares T or theta with the fill limit in one cycle and clamps it in the next, and theta is negated in a third, so each write of T or theta is held to the largest fill limit of its own cycle and the two before it. With a constant limit each bound is the limit itself.
+
+The bounds are short because the tools slow down sharply with depth on these units. The rate estimator writes the loop state of each stream through clock gates, which a proof on one clock cannot follow, so its harness cuts that state and checks every write instead of the stored values. The stored values, which follow the writes through the gates, are checked in the simulator by the estimator's own assertions. Within 46 cycles a stream takes its first measurement and a second one runs to the write of its ratio offset, so every clamp is reached. The ingress bound covers the first packet's first writes (a cover run reaches the first data write at step 21). The address of each resampler tap (ring base plus the slot, wrapping at the depth) is checked in the simulator only, because the proof of it did not finish. Each proof was seen to fail on a fault planted in a copy of its unit (a FIFO that claims one more free entry, a read from the wrong entry, a synchronizer latency bound of one edge, a job that ends one tap early, a servo without its clamp and one whose limit register takes a new limit only while the servo is disabled, which both fail at step 17, a rate estimator whose trim clamp never acts and one without its integrator clamp, which fail at steps 31 and 40, ring slots that do not wrap). The second servo fault cannot be seen by a property that reads the unit's own limit register, so the servo properties take the limit from the register file.
+
+``make formal FORMAL_JOBS=2`` on the shared machine, at a load of 25 to 30 on its 8 cores, passed 7 of 7 proofs with these wall-clock times, the servo in a run of its own (``FORMAL_PROOFS=servo``). A quiet machine takes less.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - kind
+     - time
+   * - ``async_fifo``
+     - unbounded
+     - 149 s
+   * - ``toggle_sync``
+     - unbounded
+     - 13 s
+   * - ``sched_arb``
+     - unbounded
+     - 10 s
+   * - ``resampler``
+     - 40 cycles
+     - 874 s
+   * - ``servo``
+     - 40 cycles
+     - 487 s
+   * - ``rate_est``
+     - 46 cycles
+     - 937 s
+   * - ``ingress``
+     - 26 half cycles
+     - 429 s
 
 Mutation testing
 ----------------
