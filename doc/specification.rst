@@ -479,9 +479,13 @@ A report gives a measurement, and an aligning frame a verdict, only if a word-cl
 Fill
 ~~~~
 
-The fill of a stream is ``commit_index * 2^16 - floor(n * 2^16)`` for the read position n (i of the reference, x of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in every frame that records a measurement, from the commit index as the frame is prepared and the read position of that frame before its advance. The record carries the sample to ``ref_meas_o.fill`` or ``rate_meas_o.fill``, and the rate estimator's fill loop uses ``rate_meas_o.fill``. A talker's timestamped index is the first index of its packet, and the commit index moves by a whole packet within the few hundred core cycles that the packet's writes take. The sample of a resampled stream is therefore nearly always a whole number of packets minus the overshoot, so it moves in steps of ``PACKET_FRAMES``, and a ``FILL_TARGET`` between two such values is reached only as the mean of the samples.
+The fill of a stream is ``commit_index * 2^16 - floor(n * 2^16)`` for the read position n (i of the reference, x of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in the first frame that is prepared after the stream's commit index has moved, from the commit index as the frame is prepared and the read position of that frame before its advance, and the sample is held until the next one. Because the read position moves only between frames, the sample is the fill just after the commit, resolved to the fraction of x, and a change of theta moves it continuously. It does not depend on the frame in which a measurement falls.
 
-``status_o[s].fill`` holds the latest sample of stream s from the frame that records it, and is zero while the stream is not playing. It therefore runs about one word-clock period ahead of the fill loop, and also shows samples whose measurement is never sent. ``status_o[s].ratio`` is ``ratio_i[s]``.
+Each stream has a flag that is set whenever its commit index moves and while it is not playing. A frame prepared with the flag set takes the sample and clears the flag as it reads the commit index. The commit index moves over a packet one frame at a time within the few hundred core cycles that its writes take, so a preparation can catch a packet part way. The rest of the packet sets the flag again, and the next prepared frame samples again. A stream's frames are prepared one after the other once the report of the group before has come, so the sample resolves the arrival of a packet to the preparation of a group rather than to a frame. At 96 kHz and 192 kHz it can therefore move by up to two and four samples as the arrival crosses the start of a group's preparation.
+
+A measurement record takes the held sample as its frame records, after the frame's own sample if it takes one. A record made at an alignment comes before its frame is prepared, and takes the sample of that frame. The record carries the sample to ``ref_meas_o.fill`` or ``rate_meas_o.fill``, and the rate estimator's fill loop uses ``rate_meas_o.fill``. A frame that catches a packet part way and records in the same frame gives its record a sample that is short of the packet's remaining frames.
+
+``status_o[s].fill`` is the held sample of stream s. It is zero while the stream is not playing and until the first frame that the stream prepares as playing, which samples because the flag is still set. ``status_o[s].ratio`` is ``ratio_i[s]``.
 
 Resampler
 ---------
@@ -663,7 +667,7 @@ So a sample that leaves late raises the ratio and the stream reads faster, and a
 
 The fill loop holds the ring at its target by giving up the presentation-time alignment of the stream. Its trim moves the time at which each index leaves by up to ``FILL_LIMIT``, at most 8.39 ms and 2.56 ms at reset (123 samples at 48 kHz). A change of the network delay within that range is taken out of the fill, and the stream's samples then leave early or late against their presentation times by the change. Beyond it, theta stays at the limit and the fill keeps the rest. The trim acts through the timestamp loop, so the ratio clamp bounds the speed of the correction. A fill error of N samples needs at least ``N / (1,000 ppm - d)`` frames, where d is the talker's offset against the word clock in the direction of the correction. Ten samples at 48 kHz with a talker 40 ppm fast take at least 217 ms, whatever the fill gains. W is held while the ratio is clamped in its direction, because T would otherwise wind up over the slew and overshoot the target by as much again.
 
-The fill loop therefore sees one definition of fill, the one of section Scheduler, Fill: the commit index minus the read position in samples with 16 fraction bits, signed 32 bits, sampled in the frame that records the measurement and carried in the record as ``bmcr_meas_t.fill``. The stream's ``FILL`` register shows the same sample.
+The fill loop therefore sees one definition of fill, the one of section Scheduler, Fill: the commit index minus the read position in samples with 16 fraction bits, signed 32 bits, sampled in the first frame prepared after the commit index moved and held, so it is the fill just after the latest commit. The record takes the held sample and carries it as ``bmcr_meas_t.fill``. The stream's ``FILL`` register shows the held sample, which can be newer than the one of the last measurement. Over a packet interval the fill falls by ``PACKET_FRAMES`` from that value, so a ring held at ``FILL_TARGET`` holds ``FILL_TARGET - PACKET_FRAMES`` samples just before a packet lands.
 
 The loop state of each stream is written through clock gates (``bmcr_clock_gate``, section Wrappers) instead of a hold multiplexer per bit, one gate for each group that is written in the same cycle: the low and the high part of O, T, theta, R, the commit group (ratio offset, saturation flags, counts and lock) and ``phase_error_o``. The gates of R and of the commit group are also open while the stream is not resampled, which clears them. The enables are formed from flops and settle within half a cycle. The first flag, the deferred step and ``lock_change_o`` keep their multiplexers.
 
