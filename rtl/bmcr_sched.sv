@@ -306,6 +306,10 @@ module bmcr_sched
   logic [IndexHalfW-1:0] gap_start_low_q;
   logic [3:0] borrow_q;
   logic [SlotW-1:0] commit_slot_q;
+  logic [IndexW-1:IndexHalfW] commit_high_q;
+  logic [IndexW-1:IndexHalfW] first_valid_high_q;
+  logic [IndexW-1:0] prep_commit;
+  logic [IndexW-1:0] prep_first_valid;
   logic prep_resampled_q;
   logic gap_near;
 
@@ -324,9 +328,15 @@ module bmcr_sched
     return {1'b0, minuend[IndexHalfW-1:0]} - {1'b0, subtrahend[IndexHalfW-1:0]};
   endfunction
 
+  // the upper halves of the moving indices are taken with their lower halves, because a step
+  // between the two cycles would otherwise carry into a half that was not read with it
   assign high = prep_stage_q == PrepHigh;
-  assign ahead_half = half_difference(prep_pub.commit_index, prep_window, high, borrow_q[0]);
-  assign behind_half = half_difference(prep_pub.first_valid, prep_window, high, borrow_q[1]);
+  assign prep_commit = high ? {commit_high_q, prep_pub.commit_index[IndexHalfW-1:0]}
+      : prep_pub.commit_index;
+  assign prep_first_valid = high ? {first_valid_high_q, prep_pub.first_valid[IndexHalfW-1:0]}
+      : prep_pub.first_valid;
+  assign ahead_half = half_difference(prep_commit, prep_window, high, borrow_q[0]);
+  assign behind_half = half_difference(prep_first_valid, prep_window, high, borrow_q[1]);
   assign gap_start_half = half_difference(prep_index, prep_pub.gap_start, high, borrow_q[2]);
   assign gap_end_half = half_difference(prep_index, prep_pub.gap_end, high, borrow_q[3]);
   assign head_diff = prep_index[TsIndexW-1:0] - ts_head_i[prep_sel_q].index;
@@ -348,6 +358,8 @@ module bmcr_sched
         ahead_half[IndexHalfW]
       };
       commit_slot_q <= prep_pub.commit_slot;
+      commit_high_q <= prep_pub.commit_index[IndexW-1:IndexHalfW];
+      first_valid_high_q <= prep_pub.first_valid[IndexW-1:IndexHalfW];
       prep_resampled_q <= resampled[prep_sel_q];
       prep_playing_q <= (state[prep_sel_q] == StPlaying) && prep_pub.active;
       prep_head_pass_q <= head_ready[prep_sel_q] && !head_diff[TsIndexW-1];

@@ -165,7 +165,13 @@ module bmcr_sched_play
   logic signed [ErrorW-1:0] record_fill_q;
   logic record_fill_late_q;
   logic meas_pending_q;
-  logic fill_seen_q;
+
+  // fill sample, taken by the first frame prepared after the commit index moves
+  logic commit_lsb_q;
+  logic commit_moved;
+  logic fill_due_q;
+  logic fill_take_q;
+  logic signed [ErrorW-1:0] fill_held_q;
 
   // frame descriptor
   logic desc_job_q;
@@ -286,16 +292,12 @@ module bmcr_sched_play
   assign record_pop   = head_seen;
 
   // the record doubles as the measurement, so the preparation of a frame waits until the last
-  // one has gone, and the frame's results are still shown by the preparation when it records
-  logic fill_take;
-
-  assign record_busy = meas_pending_q || (report_valid_i && record_valid_q);
-  assign record_now = align_start_now || (record_write && !record_busy);
-  assign fill_take = (record_now && !align_start_now)
-      || ((frame_q == FrPrep) && prep_done_i && record_fill_late_q);
+  // one has gone
+  assign record_busy  = meas_pending_q || (report_valid_i && record_valid_q);
+  assign record_now   = align_start_now || (record_write && !record_busy);
 
   // mute step
-  assign target_mute = (state_q != StPlaying) || prep_in_gap_i || ramp_q;
+  assign target_mute  = (state_q != StPlaying) || prep_in_gap_i || ramp_q;
 
   always_comb begin
     shift_next = shift_q;
@@ -692,7 +694,6 @@ module bmcr_sched_play
       record_ref_q <= 1'b0;
       record_fill_q <= '0;
       record_fill_late_q <= 1'b0;
-      fill_seen_q <= 1'b0;
       meas_pending_q <= 1'b0;
     end else begin
       if (meas_ready_i) begin
@@ -719,13 +720,36 @@ module bmcr_sched_play
       end
 
       // an alignment records before its frame is prepared, so its fill follows
-      if (fill_take) begin
-        record_fill_q <= prep_fill_i;
+      if ((record_now && !align_start_now) || ((frame_q == FrRecord) && record_fill_late_q)) begin
+        record_fill_q <= fill_held_q;
         record_fill_late_q <= 1'b0;
-        fill_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  // every commit step moves the index by one, so its lowest bit toggles
+  assign commit_moved = pub_i.commit_index[0] != commit_lsb_q;
+
+  // the preparation reads the commit index in the cycle after its grant, so a step seen up to
+  // the grant is in the sample, and a later one leaves the flag set for the next frame
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_lsb_q <= 1'b0;
+      fill_due_q   <= 1'b1;
+      fill_take_q  <= 1'b0;
+      fill_held_q  <= '0;
+    end else begin
+      commit_lsb_q <= pub_i.commit_index[0];
+      if (prep_grant_i) begin
+        fill_take_q <= (fill_due_q || commit_moved) && (state_q == StPlaying);
+        fill_due_q  <= state_q != StPlaying;
+      end else if (commit_moved || (state_q != StPlaying)) begin
+        fill_due_q <= 1'b1;
       end
       if (state_q != StPlaying) begin
-        fill_seen_q <= 1'b0;
+        fill_held_q <= '0;
+      end else if ((frame_q == FrPrep) && prep_done_i && fill_take_q) begin
+        fill_held_q <= prep_fill_i;
       end
     end
   end
@@ -736,7 +760,7 @@ module bmcr_sched_play
   assign meas_due_o = record_due_q;
   assign meas_overshoot_o = record_overshoot_q;
   assign meas_fill_o = record_fill_q;
-  assign status_fill_o = fill_seen_q ? record_fill_q : '0;
+  assign status_fill_o = fill_held_q;
   assign meas_ref_o = record_ref_q;
 
   // tail, horizon and events
@@ -838,6 +862,15 @@ module bmcr_sched_play
   // the preparation waits for a pending measurement, so a record is never held up after it
   a_record_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) record_write |-> !record_busy);
+
+  // a commit step while playing is sampled by the next preparation
+  a_fill_move_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_moved && !prep_grant_i |=> fill_due_q);
+
+  a_fill_idle_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q != StPlaying) |=> (fill_held_q == '0) && fill_due_q);
 
   a_job_taps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
