@@ -88,7 +88,7 @@ Tests
    * - ``departure``
      - every reference sample after lock within +/-100 ns of its due time plus ``CODEC_LATENCY``
    * - ``fill_settle``
-     - a talker drifting by +100 ppm and one by -100 ppm. From 35 ms after the talkers start, every ``FILL`` read over 12 ms (the sample of the latest measurement) lies within +/-2 samples of the target and none reads zero, ``RATIO`` is at the talker's rate plus the fill trim's slope, and no sample is skipped or repeated
+     - a talker drifting by +100 ppm and one by -100 ppm. From 35 ms after the talkers start, every ``FILL`` read over 12 ms (the held sample, taken just after the latest commit) lies within +/-2 samples of the target and none reads zero, ``RATIO`` is at the talker's rate plus the fill trim's slope, and no sample is skipped or repeated
    * - ``ts_wrap``, ``ts_wrap48``
      - the 32-bit presentation time and the 48-bit internal time wrap during lock without disturbance
    * - ``time_step``
@@ -107,6 +107,8 @@ Tests
      - directed cases found by mutation testing: packet outcome at exactly one ring, no timestamp from a packet without a committed first frame, the ``FILL`` register, a run-time commit of a playing stream, a group restarted by an edge three bit clocks after another at 192 kHz, and the first word-clock edges after a core reset
    * - ``fill_at_tap_window``, ``negative_gap_silence``, ``negative_start_in_gap``, ``negative_realign``, ``missed_group_record``
      - directed cases for the last surviving mutants: a resampled stream whose newest tap lies exactly one index below the commit index plays with no ``UNDERRUN`` (fill target 33). Negative samples, which the integrity code never is, play as zero at the end of every mute ramp: around merged gaps on a reference and a resampled stream, when a reference starts playing inside the ramp before a recorded gap, and through a realignment at 192 kHz. A 16-channel reference group lost at a moved edge gives no measurement, and every later ``SERVO_PHASE_ERROR`` lies between zero and the edge's shift, with 1 us of margin
+   * - ``fill_arrival``
+     - a resampled stream whose 6-frame packets land half a frame after a word-clock edge, with the synthesizer at a fixed rate and no fill trim. The packets' timestamps stay while their arrival moves one frame later every eight packets, up to five frames. ``FILL``, read two frames after each arrival, must hold one level within 0.05 samples at each delay and drop by one sample per frame of delay within 0.25 samples, and every measurement in a hold must carry that level within 0.05 samples. With seed 1 (``make test TEST=fill_arrival SEED=1``) ``FILL`` reads 65 to 60 for delays of zero to five frames. The RTL that sampled the fill in the frame that records a measurement fails the test, with ``FILL`` from 60 to 65 at no delay and 59 at delays of two to five frames
    * - ``commit_overlap``
      - a stream is moved onto the words of a playing stream whose own commit is refused in the same ``COMMIT``: the refused stream stops with its ``REFUSAL`` and ``COMMIT_ERROR``, the moved stream plays its reference samples intact from its new words
    * - ``commit_overlap_orders``

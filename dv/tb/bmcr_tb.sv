@@ -1218,6 +1218,7 @@ module bmcr_tb;
   `include "dv/tests/bmcr_tests_fixes.svh"
   `include "dv/tests/bmcr_tests_loops.svh"
   `include "dv/tests/bmcr_tests_coverage.svh"
+  `include "dv/tests/bmcr_tests_sched.svh"
 
   task automatic run_test(string name);
     bit found;
@@ -1239,6 +1240,7 @@ module bmcr_tb;
     if (!found) fork tests_fixes_run(name, found); join
     if (!found) fork tests_loops_run(name, found); join
     if (!found) fork tests_coverage_run(name, found); join
+    if (!found) fork tests_sched_run(name, found); join
     if (!found) $fatal(1, "unknown test %s", name);
   endtask
 
