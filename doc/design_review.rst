@@ -148,6 +148,11 @@ These faults were found in the block as built, by review of its behaviour and by
      - major
      - The word-clock synchronizer and its last-sample flop reset high, so a word clock high at the release gives no edge until it has been sampled low. The advance is taken from the local time as it arrives, so the first rise is stamped with the first increment and the tick comes one cycle after the cycle that reaches the grid point, a latency the unit specification states.
      - ``unit_timebase_reset``, ``unit_timebase_random``, ``unit_timebase_tick``, ``unit_timebase_reset_low``
+   * - F9
+     - The fill sample of F2 was taken in the frame that records a measurement. A talker's commit index moves by whole packets, so the sample was a whole number of packets minus the overshoot, and the number flipped when a packet landed within a frame of the measurement. With 6-frame packets single ``FILL`` reads spread from 60 to 65 for a target of 64 while the mean was held.
+     - major
+     - Each stream holds the sample of the first frame prepared after its commit index moved, which is the fill just after the commit. A flag per stream is set by every step of the commit index, so a packet caught part way is sampled again by the next frame. The record, the fill loop and ``FILL`` take the held sample, and the upper halves of the commit and first valid indices are now read with their lower halves.
+     - ``fill_arrival``, ``fill_settle``, assertions ``a_fill_move_due`` and ``a_fill_idle_zero``
 
 Review of the area plan
 -----------------------
@@ -281,8 +286,8 @@ The period rule of the codec ports, the clock gates of the ports and the registe
    * - C10
      - ``FILL`` takes its sample when the record is made, so it runs one period ahead of the fill loop and shows a sample the loop never uses when the group is then missed.
      - minor
-     - Stated, not changed, to keep the scheduler's area. The interface's ``FILL`` text and the unit specification (Fill) say that the sample shows from the frame that records it, one period before the fill loop takes it, and that a sample whose group is lost or whose measurement is dropped shows but is never used.
-     - ``fill_settle``, ``fill_offset`` (every ``FILL`` read equals the fill of the newest record or of the one on its way)
+     - Stated, not changed, to keep the scheduler's area, and since replaced by F9: ``FILL`` now shows the held sample, which can be newer than the sample of the last measurement.
+     - ``fill_arrival``, ``fill_settle``
    * - C11
      - The interface gave the nominal frame period for departures while the scheduler uses the measured period divided by the frames of a group.
      - minor
