@@ -227,11 +227,11 @@ The top-level loop tests give these results with seed 1, each measured by ``make
    * - ``departure``
      - worst 5.4 ns from due plus ``CODEC_LATENCY`` over 20 ms after lock
    * - ``fill_settle``
-     - ``FILL`` 47.79 to 47.84 and 47.21 to 47.28 for a target of 48, no slip
+     - ``FILL`` 47.79 to 47.84 and 48.16 to 48.21 for a target of 48, no slip
    * - ``fill_offset``
-     - ``FILL`` 7.1 samples over the target after the delay change. 80 ms later ``RATIO`` still reaches its +1,000 ppm clamp, so the correction is under way, and ``FILL`` reads 65.0 to 66.0 only because the sampled fill moves in steps of ``PACKET_FRAMES``
+     - ``FILL`` 9.95 samples over the target after the delay change. 80 ms later ``RATIO`` still reaches its +1,000 ppm clamp, so the correction is under way, and ``FILL`` reads 69.7 to 70.2
    * - ``fill_offset_minus``
-     - ``FILL`` 10.8 samples under the target after the delay change and 10.0 to 11.0 under it 80 ms later, with ``RATIO`` at -997 ppm
+     - ``FILL`` 9.97 samples under the target after the delay change and 5.7 to 6.2 under it 80 ms later, with ``RATIO`` at -995 ppm
    * - ``meas_count_plus1000``
      - 1,153 measurements for 1,153 timestamps, one with an overshoot of one sample or more, none of two or more
    * - ``ref_switch_200ppm``
