@@ -109,6 +109,8 @@ Tests
      - directed cases for the last surviving mutants: a resampled stream whose newest tap lies exactly one index below the commit index plays with no ``UNDERRUN`` (fill target 33). Negative samples, which the integrity code never is, play as zero at the end of every mute ramp: around merged gaps on a reference and a resampled stream, when a reference starts playing inside the ramp before a recorded gap, and through a realignment at 192 kHz. A 16-channel reference group lost at a moved edge gives no measurement, and every later ``SERVO_PHASE_ERROR`` lies between zero and the edge's shift, with 1 us of margin
    * - ``fill_arrival``
      - a resampled stream whose 6-frame packets land half a frame after a word-clock edge, with the synthesizer at a fixed rate and no fill trim. The packets' timestamps stay while their arrival moves one frame later every eight packets, up to five frames. ``FILL``, read two frames after each arrival, must hold one level within 0.05 samples at each delay and drop by one sample per frame of delay within 0.25 samples, and every measurement in a hold must carry that level within 0.05 samples. With seed 1 (``make test TEST=fill_arrival SEED=1``) ``FILL`` reads 65 to 60 for delays of zero to five frames. The RTL that sampled the fill in the frame that records a measurement fails the test, with ``FILL`` from 60 to 65 at no delay and 59 at delays of two to five frames
+   * - ``fill_arrival_edge``
+     - ``fill_arrival`` with 16-channel packets sent at the word-clock edge, so that the preparation of a frame catches every packet part way and the next frame samples again. It fails and is listed in ``dv/tests/known_failures.txt``, because a record made in the frame that caught the packet carries the short sample
    * - ``commit_overlap``
      - a stream is moved onto the words of a playing stream whose own commit is refused in the same ``COMMIT``: the refused stream stops with its ``REFUSAL`` and ``COMMIT_ERROR``, the moved stream plays its reference samples intact from its new words
    * - ``commit_overlap_orders``

@@ -1,4 +1,4 @@
-// scheduler tests: fill_arrival
+// scheduler tests: fill_arrival, fill_arrival_edge
 
 localparam real SchedFrameNs = 1.0e9 / 48_000.0;
 localparam int unsigned SchedFillStream = 1;
@@ -15,7 +15,10 @@ localparam real SchedFillStep = 0.25;
 // measurement drop by one sample per frame of delay, whichever frame records the timestamp. The
 // fill loop has no trim range, so only the timestamp loop moves the read position, and a quarter
 // sample leaves room for its drift over the run.
-task automatic test_fill_arrival();
+//
+// fill_arrival_edge: the same with 16-channel packets sent at the word-clock edge, so that the
+// preparation of a frame catches every packet part way and the next frame samples again.
+task automatic test_fill_arrival(string what, int unsigned channels, bit at_edge);
   logic [IndexW-1:0] start;
   logic [63:0] base_ns;
   logic [31:0] data;
@@ -34,7 +37,8 @@ task automatic test_fill_arrival();
   watchdog_cycles = 64'd12_000_000;
   target = 64;
   global_cfg.fill_limit = 32'd0;
-  stream_cfg[SchedFillStream] = stream_on(2, Rate48k, 0, 192, target, SchedPacketFrames, 250_000);
+  stream_cfg[SchedFillStream] =
+      stream_on(channels, Rate48k, 0, 192, target, SchedPacketFrames, 250_000);
   for (int unsigned s = 0; s < NumStreams; s++)
     port_mode[s] = s == SchedFillStream ? PortUnchecked : PortSilent;
 
@@ -58,12 +62,12 @@ task automatic test_fill_arrival();
       @(posedge wclk);
       period++;
     end
-    wait_us(SchedFrameNs / 2000.0);
+    if (!at_edge) wait_us(SchedFrameNs / 2000.0);
     errors_send(errors_packet(
                 SchedFillStream,
                 start + IndexW'(packet * SchedPacketFrames),
                 SchedPacketFrames,
-                2,
+                channels,
                 base_ns + 64'($rtoi(
                     real'(packet * SchedPacketFrames) * SchedFrameNs))
                 ));
@@ -91,18 +95,20 @@ task automatic test_fill_arrival();
   for (int unsigned d = 0; d < SchedDelays; d++) begin
     level[d] = (low[d] + high[d]) / 2.0;
     note($sformatf(
-         "fill_arrival: delay %0d frames, %0d FILL reads from %0.4f to %0.4f",
+         "%s: delay %0d frames, %0d FILL reads from %0.4f to %0.4f",
+         what,
          d,
          reads[d],
          low[d],
          high[d]
          ));
     check(reads[d] >= SchedHoldPackets, $sformatf(
-          "fill_arrival: only %0d FILL reads at a delay of %0d frames", reads[d], d));
+          "%s: only %0d FILL reads at a delay of %0d frames", what, reads[d], d));
     check(high[d] - low[d] <= SchedFillSpread, $sformatf(
-          "fill_arrival: FILL from %0.4f to %0.4f at a delay of %0d frames", low[d], high[d], d));
+          "%s: FILL from %0.4f to %0.4f at a delay of %0d frames", what, low[d], high[d], d));
     check(timing_abs(level[d] - level[0] + real'(d)) <= SchedFillStep, $sformatf(
-          "fill_arrival: FILL %0.4f at a delay of %0d frames, %0.4f at none, expected %0d lower",
+          "%s: FILL %0.4f at a delay of %0d frames, %0.4f at none, expected %0d lower",
+          what,
           level[d],
           d,
           level[0],
@@ -110,7 +116,7 @@ task automatic test_fill_arrival();
           ));
   end
   check(timing_abs(level[0] - real'(target)) <= real'(SchedPacketFrames), $sformatf(
-        "fill_arrival: FILL %0.4f without delay, target %0d", level[0], target));
+        "%s: FILL %0.4f without delay, target %0d", what, level[0], target));
 
   // every measurement of a hold carries the level of FILL in that hold
   records = 0;
@@ -123,7 +129,8 @@ task automatic test_fill_arrival();
       fill = real'(bmcr_loops_mon_pkg::rate_records[i].meas.fill) / 65536.0;
       records++;
       check(timing_abs(fill - level[d]) <= SchedFillSpread, $sformatf(
-            "fill_arrival: measurement at %0t carries a fill of %0.4f, FILL %0.4f at a delay of %0d frames",
+            "%s: measurement at %0t carries a fill of %0.4f, FILL %0.4f at a delay of %0d frames",
+            what,
             bmcr_loops_mon_pkg::rate_records[i].at,
             fill,
             level[d],
@@ -131,15 +138,16 @@ task automatic test_fill_arrival();
             ));
     end
   end
-  note($sformatf("fill_arrival: %0d measurements compared with FILL", records));
+  note($sformatf("%s: %0d measurements compared with FILL", what, records));
   check(records >= SchedDelays * (SchedHoldPackets - 3), $sformatf(
-        "fill_arrival: only %0d measurements fell within the holds", records));
+        "%s: only %0d measurements fell within the holds", what, records));
 endtask
 
 task automatic tests_sched_run(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "fill_arrival": test_fill_arrival();
+    "fill_arrival": test_fill_arrival("fill_arrival", 2, 1'b0);
+    "fill_arrival_edge": test_fill_arrival("fill_arrival_edge", 16, 1'b1);
     default: found = 1'b0;
   endcase
 endtask
