@@ -180,6 +180,7 @@ package bmcr_loop_model_pkg;
     int unsigned last_kp;
     int unsigned last_ki;
     int unsigned gear_kp;
+    bit gear_applied;
 
     function new();
       loop = new();
@@ -225,8 +226,9 @@ package bmcr_loop_model_pkg;
       return sat32(longint'(meas.departure) - longint'(meas.due) - latency_units(global_ctl));
     endfunction
 
-    function longint half_frame();
-      return longint'(period >> (1 + frames_log2(ref_rate)));
+    // half a frame of the period that the measurement carries, at the rate of its arrival
+    function longint half_frame(bmcr_meas_t meas);
+      return longint'(meas.period >> (1 + frames_log2(ref_rate)));
     endfunction
 
     // returns one when the measurement asks for realignment
@@ -236,7 +238,7 @@ package bmcr_loop_model_pkg;
       error = error_of(meas);
       phase_error = error;
       phase_error_known = 1;
-      if (!loop.locked && magnitude(error) > half_frame()) begin
+      if (!loop.locked && magnitude(error) > half_frame(meas)) begin
         realigns++;
         loop.clear_counts();
         return 1;
@@ -311,23 +313,33 @@ package bmcr_loop_model_pkg;
       return (reduced > int'(n) + 2) ? reduced : n + 2;
     endfunction
 
-    // gains in force scaled by the ticks since the previous update, then lock counting with the
-    // bumpless gear change
+    // Gains in force scaled by the ticks since the previous update, then lock counting with the
+    // bumpless gear change. An unlock takes the sum only when this update's output clamp did not
+    // act and the sum lies within the limit, and otherwise keeps the integrator.
     function void update(longint error);
       int unsigned n;
       int unsigned kp_old;
       int unsigned ki;
       int unsigned kp_new;
+      longint sum;
       n = interval_shift(idle_ticks + 1);
       kp_old = proportional_shift(loop.locked ? loop_ctl.trk_kp_shift : loop_ctl.acq_kp_shift, n);
       ki = integral_shift(loop.locked ? loop_ctl.trk_ki_shift : loop_ctl.acq_ki_shift, n);
       last_kp = kp_old;
       last_ki = ki;
       loop.update(error, kp_old, ki, limit(), 1'b1);
+      gear_applied = 0;
       if (loop.count(error, loop_ctl)) begin
         kp_new = proportional_shift(loop.locked ? loop_ctl.trk_kp_shift : loop_ctl.acq_kp_shift, n);
         gear_kp = kp_new;
-        loop.integ = clamp(loop.integ + (error >>> kp_old) - (error >>> kp_new), limit());
+        sum = loop.integ + (error >>> kp_old) - (error >>> kp_new);
+        if (loop.locked) begin
+          loop.integ   = clamp(sum, limit());
+          gear_applied = 1;
+        end else if (!loop.sat_high && !loop.sat_low && sum >= -limit() && sum <= limit()) begin
+          loop.integ   = sum;
+          gear_applied = 1;
+        end
       end
     endfunction
   endclass

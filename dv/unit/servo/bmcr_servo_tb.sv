@@ -18,6 +18,7 @@ module bmcr_servo_tb;
   localparam real PhaseGain = 125000.0 * 65536.0 / 4294967296.0;
   localparam real PpmUnits = 4294.967296;
   localparam logic [PeriodW-1:0] NominalPeriod = 32'd1_365_333_333;
+  localparam logic [PeriodW-1:0] LongPeriod = 32'd1_376_256_000;
 
   // clock, reset and dut ports
   logic clk;
@@ -29,6 +30,9 @@ module bmcr_servo_tb;
   logic tick;
   logic step;
   logic [PeriodW-1:0] period;
+  // the period a measurement carries, when it differs from period_i
+  logic [PeriodW-1:0] meas_period;
+  bit meas_period_own;
   logic ref_meas_valid;
   bmcr_meas_t ref_meas;
   logic ref_change;
@@ -222,7 +226,8 @@ module bmcr_servo_tb;
       if (gear_pending && !model.loop.sat_high && !model.loop.sat_low)
         check_gear_change(gear_error, gear_word, model.phase_error, observed_word, gear_kp,
                           model.last_kp, model.last_ki);
-      gear_pending = model.locked() != lock_before && magnitude(model.integ()) < model.limit();
+      gear_pending = model.locked() != lock_before && model.gear_applied &&
+          magnitude(model.integ()) < model.limit();
       gear_error = model.phase_error;
       gear_word = observed_word;
       gear_kp = model.gear_kp;
@@ -236,7 +241,7 @@ module bmcr_servo_tb;
     bmcr_meas_t meas;
     due_time += (64'd125_000 << FracW) + 64'($urandom_range(0, 65535));
     meas.stream = global_ctl.ref_select;
-    meas.period = period;
+    meas.period = meas_period_own ? meas_period : period;
     meas.due = due_time;
     meas.departure = bmcr_time_t'(due_time + latency_units(global_ctl) + error_units);
     meas.overshoot = '0;
@@ -420,6 +425,7 @@ module bmcr_servo_tb;
     end
     loop_ctl = default_loop();
     period = NominalPeriod;
+    meas_period_own = 1'b0;
     tick = 1'b0;
     step = 1'b0;
     ref_change = 1'b0;
@@ -633,6 +639,19 @@ module bmcr_servo_tb;
     plant_phase += 5000.0 * 65536.0;
     for (int k = 0; k < 100 && model.locked(); k++) run_ticks(1);
     expect_lock(0, "a phase step of 5 us");
+
+    // the output is at its clamp at the unlock, so the integrator keeps its value and the next
+    // word stays at the clamp
+    if (model.gear_applied) fail("the unlock at the clamped output took the gear-change sum");
+    if (observed_word != model.limit())
+      fail($sformatf("word %0d at the unlock, expected the limit %0d", observed_word,
+                     model.limit()));
+    if (model.integ() <= -model.limit())
+      fail($sformatf("integrator %0d at the negative limit after the unlock", model.integ()));
+    run_ticks(1);
+    if (observed_word != model.limit())
+      fail($sformatf("word %0d after the unlock, expected the limit %0d", observed_word,
+                     model.limit()));
     run_until_locked(8000);
     if (gear_checks < 2) fail($sformatf("only %0d gear changes checked", gear_checks));
   endtask
@@ -909,6 +928,40 @@ module bmcr_servo_tb;
       open_update(half + 1000);
       open_update(-half * 3);
       if (model.realigns != realigns_before + 3) fail("realign while locked");
+    end
+
+    // The bound is half a frame of the period that the measurement carries (20,833 and 21,000 ns
+    // here), whatever period_i shows. An error between the two bounds is kept when the
+    // measurement carries the longer period and discarded when it carries the shorter one.
+    foreach (rates[r]) begin
+      longint short_half;
+      longint long_half;
+      longint between;
+      for (int round = 0; round < 2; round++) begin
+        set_enable(1'b0);
+        for (int s = 0; s < NumStreams; s++) stream_ctl[s].rate = rates[r];
+        model.ref_rate = rates[r];
+        period = round == 0 ? NominalPeriod : LongPeriod;
+        model.period = period;
+        meas_period = round == 0 ? LongPeriod : NominalPeriod;
+        meas_period_own = 1'b1;
+        set_enable(1'b1);
+        short_half = longint'(NominalPeriod >> (1 + frames_log2(rates[r])));
+        long_half = longint'(LongPeriod >> (1 + frames_log2(rates[r])));
+        between = (short_half + long_half) / 2;
+        realigns_before = model.realigns;
+        open_update(between);
+        open_update(-between);
+        if (round == 0 && model.realigns != realigns_before)
+          fail($sformatf("an error of %0d realigned with a measurement of period %0d", between,
+                         meas_period));
+        if (round == 1 && model.realigns != realigns_before + 2)
+          fail($sformatf("an error of %0d was kept with a measurement of period %0d", between,
+                         meas_period));
+      end
+      meas_period_own = 1'b0;
+      period = NominalPeriod;
+      model.period = period;
     end
   endtask
 
