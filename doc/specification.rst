@@ -53,6 +53,10 @@ Block structure
      - ``bmcr_rate_est``
      - core
      - per-stream timestamp and fill loops giving the resampling ratio
+   * - loop arithmetic
+     - ``bmcr_loop_alu``, ``bmcr_lock_runs``
+     - core
+     - carry-select adder, bound comparator and error saturation, and the lock runs, one instance of each in the servo and in the rate estimator
    * - wrappers
      - ``bmcr_sync``, ``bmcr_reset_sync``, ``bmcr_sp_ram``, ``bmcr_async_fifo``, ``bmcr_clock_gate``
      - any

@@ -21,6 +21,8 @@ rtl/bmcr_regs_counter.sv
 rtl/bmcr_regs_stream.sv
 rtl/bmcr_regs_commit.sv
 rtl/bmcr_regs.sv
+rtl/bmcr_loop_alu.sv
+rtl/bmcr_lock_runs.sv
 rtl/bmcr_servo.sv
 rtl/bmcr_rate_est.sv
 rtl/bmcr_top.sv

@@ -394,7 +394,6 @@ module bmcr_rate_est
   // bound of the shared comparator
   logic [HalfW-1:0] bound;
   logic negative;
-  logic [WorkW-1:0] magnitude;
   logic exceeds;
 
   always_comb begin
@@ -405,11 +404,6 @@ module bmcr_rate_est
       default: bound = RatioLimit;
     endcase
   end
-
-  // work outside [-bound, bound], with the ones' complement as magnitude
-  assign negative  = work_q[WorkW-1];
-  assign magnitude = work_q ^ {WorkW{negative}};
-  assign exceeds   = magnitude > WorkW'(bound) || (negative && magnitude == WorkW'(bound));
 
   // the trim clamps take the comparison of the cycle before, to keep the
   // comparator out of the adder path
@@ -555,34 +549,29 @@ module bmcr_rate_est
     endcase
   end
 
-  // carry select at the middle: the upper half is summed for both carries, so
-  // the ripple through the operand selects fits the cycle
-  localparam int unsigned LowerW = WorkW / 2;
-  localparam int unsigned UpperW = WorkW - LowerW;
-
-  logic [ WorkW-1:0] addend;
-  logic [  LowerW:0] sum_lower;
-  logic [UpperW-1:0] sum_upper_zero;
-  logic [UpperW-1:0] sum_upper_one;
-
-  assign addend = operand_y ^ {WorkW{subtract}};
-  assign sum_lower = {1'b0, operand_x[LowerW-1:0]} + {1'b0, addend[LowerW-1:0]} +
-      (LowerW + 1)'(carry_in);
-  assign sum_upper_zero = operand_x[WorkW-1:LowerW] + addend[WorkW-1:LowerW];
-  assign sum_upper_one = operand_x[WorkW-1:LowerW] + addend[WorkW-1:LowerW] + 1'b1;
-  assign sum = {sum_lower[LowerW] ? sum_upper_one : sum_upper_zero, sum_lower[LowerW-1:0]};
-  assign chain_carry = sum[HalfW] ^ operand_x[HalfW] ^ operand_y[HalfW] ^ subtract;
-
-  // E saturated from the high bits in work and the low half in keep; the
-  // differences are kept modulo 2^48, and only the low bits of work count
+  // adder, comparator of work and E saturation; the differences are kept
+  // modulo 2^48, so only the low bits of work count in the saturation
   logic [HalfW-1:0] error_sat;
 
-  always_comb begin
-    error_sat = keep_q;
-    if (work_q[HighW-1:0] != {HighW{keep_q[HalfW-1]}}) begin
-      error_sat = work_q[HighW-1] ? ErrorMin : ErrorMax;
-    end
-  end
+  bmcr_loop_alu #(
+      .WorkW     (WorkW),
+      .HalfW     (HalfW),
+      .ErrorHighW(HighW)
+  ) u_alu (
+      .operand_x_i  (operand_x),
+      .operand_y_i  (operand_y),
+      .subtract_i   (subtract),
+      .carry_i      (carry_in),
+      .sum_o        (sum),
+      .chain_carry_o(chain_carry),
+      .compare_i    (work_q),
+      .bound_i      (bound),
+      .negative_o   (negative),
+      .exceeds_o    (exceeds),
+      .error_high_i (work_q[HighW-1:0]),
+      .error_low_i  (keep_q),
+      .error_o      (error_sat)
+  );
 
   // shifts of 8 or 1 per cycle; a left shift saturates to 32 bits
   logic shift_long;
@@ -674,32 +663,22 @@ module bmcr_rate_est
     end
   end
 
-  // lock counting; one count serves both kinds, since a good error clears the
-  // bad count and a bad one the good count
-  logic [CountW-1:0] good_count;
-  logic [CountW-1:0] bad_count;
+  // lock counting
   logic [CountW-1:0] count_next;
   logic lock_next;
-  logic locked_current;
 
-  assign locked_current = locked_q[current_q];
-  assign good_count = count_bad_q[current_q] ? '0 : count_q[current_q];
-  assign bad_count = count_bad_q[current_q] ? count_q[current_q] : '0;
-
-  always_comb begin
-    count_next = '0;
-    if (good_q) begin
-      count_next = good_count + CountW'(good_count != '1);
-    end else if (bad_q) begin
-      count_next = bad_count + CountW'(bad_count != '1);
-    end
-    lock_next = locked_current;
-    if (!locked_current && good_q && count_next >= loop_ctl_i.lock_count) begin
-      lock_next = 1'b1;
-    end else if (locked_current && bad_q && count_next >= loop_ctl_i.lock_count) begin
-      lock_next = 1'b0;
-    end
-  end
+  bmcr_lock_runs #(
+      .CountW(CountW)
+  ) u_lock_runs (
+      .count_i     (count_q[current_q]),
+      .count_bad_i (count_bad_q[current_q]),
+      .locked_i    (locked_q[current_q]),
+      .good_i      (good_q),
+      .bad_i       (bad_q),
+      .lock_count_i(loop_ctl_i.lock_count),
+      .count_o     (count_next),
+      .locked_o    (lock_next)
+  );
 
   // write strobes
   logic write_offset_low;

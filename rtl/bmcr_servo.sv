@@ -34,7 +34,6 @@ module bmcr_servo
   localparam int unsigned IntervalW = 3;
 
   localparam logic [HalfW-1:0] LimitMax = {1'b0, {(HalfW - 1) {1'b1}}};
-  localparam logic [HalfW-1:0] ErrorMin = {1'b1, {(HalfW - 1) {1'b0}}};
 
   typedef enum logic [3:0] {
     SeqIdle,
@@ -340,11 +339,10 @@ module bmcr_servo
 
   assign half_frame = period_i >> frame_shift;
 
-  // value outside [-bound, bound], with the ones' complement as magnitude
+  // value outside [-bound, bound]
   logic signed [WorkW-1:0] compared;
   logic [HalfW-1:0] bound;
   logic negative;
-  logic [WorkW-1:0] magnitude;
   logic exceeds;
   logic [HalfW-1:0] clamped;
 
@@ -372,9 +370,6 @@ module bmcr_servo
       ({HalfW{bound_sel_q.unlock}} & loop_ctl_i.unlock_threshold) |
       ({HalfW{bound_sel_q.limit}} & limit_q);
 
-  assign negative = compared[WorkW-1];
-  assign magnitude = compared ^ {WorkW{negative}};
-  assign exceeds = magnitude > WorkW'(bound) || (negative && magnitude == WorkW'(bound));
   assign clamped = exceeds ? (negative ? limit_low : limit_q) : work_q[HalfW-1:0];
 
   // adder
@@ -434,33 +429,29 @@ module bmcr_servo
       (adder_sel_q.latency_high && chain_q) || adder_sel_q.clamp_output;
 
   assign subtract = subtract_q;
-  // carry select at the middle: the upper half is summed for both carries, so
-  // the ripple through the operand selects fits the cycle
-  localparam int unsigned LowerW = WorkW / 2;
-  localparam int unsigned UpperW = WorkW - LowerW;
 
-  logic [ WorkW-1:0] addend;
-  logic [  LowerW:0] sum_lower;
-  logic [UpperW-1:0] sum_upper_zero;
-  logic [UpperW-1:0] sum_upper_one;
-
-  assign addend = operand_y ^ {WorkW{subtract}};
-  assign sum_lower = {1'b0, operand_x[LowerW-1:0]} + {1'b0, addend[LowerW-1:0]} +
-      (LowerW + 1)'(carry_in);
-  assign sum_upper_zero = operand_x[WorkW-1:LowerW] + addend[WorkW-1:LowerW];
-  assign sum_upper_one = operand_x[WorkW-1:LowerW] + addend[WorkW-1:LowerW] + 1'b1;
-  assign sum = {sum_lower[LowerW] ? sum_upper_one : sum_upper_zero, sum_lower[LowerW-1:0]};
-  assign chain_carry = sum[HalfW] ^ operand_x[HalfW] ^ operand_y[HalfW] ^ subtract;
-
-  // E saturated from the high half in work and the low half in keep
+  // adder, comparator and E saturation
   logic [HalfW-1:0] error_sat;
 
-  always_comb begin
-    error_sat = keep_q;
-    if (work_q[HalfW-1:0] != {HalfW{keep_q[HalfW-1]}}) begin
-      error_sat = work_q[HalfW-1] ? ErrorMin : LimitMax;
-    end
-  end
+  bmcr_loop_alu #(
+      .WorkW     (WorkW),
+      .HalfW     (HalfW),
+      .ErrorHighW(HalfW)
+  ) u_alu (
+      .operand_x_i  (operand_x),
+      .operand_y_i  (operand_y),
+      .subtract_i   (subtract),
+      .carry_i      (carry_in),
+      .sum_o        (sum),
+      .chain_carry_o(chain_carry),
+      .compare_i    (compared),
+      .bound_i      (bound),
+      .negative_o   (negative),
+      .exceeds_o    (exceeds),
+      .error_high_i (work_q[HalfW-1:0]),
+      .error_low_i  (keep_q),
+      .error_o      (error_sat)
+  );
 
   always_ff @(posedge clk_i) begin
     unique case (state_q)
@@ -489,31 +480,23 @@ module bmcr_servo
     end
   end
 
-  // lock counting over ticks; one count serves both kinds, since a good error
-  // clears the bad count and a bad one the good count, and a tick without a
-  // measurement extends the current run
-  logic [CountW-1:0] good_count;
-  logic [CountW-1:0] bad_count;
+  // lock counting over ticks; a tick without a measurement extends the
+  // current run
   logic [CountW-1:0] count_next;
   logic lock_next;
 
-  assign good_count = count_bad_q ? '0 : count_q;
-  assign bad_count  = count_bad_q ? count_q : '0;
-
-  always_comb begin
-    count_next = '0;
-    if (good_q) begin
-      count_next = good_count + CountW'(good_count != '1);
-    end else if (bad_q) begin
-      count_next = bad_count + CountW'(bad_count != '1);
-    end
-    lock_next = locked_q;
-    if (!locked_q && good_q && count_next >= loop_ctl_i.lock_count) begin
-      lock_next = 1'b1;
-    end else if (locked_q && bad_q && count_next >= loop_ctl_i.lock_count) begin
-      lock_next = 1'b0;
-    end
-  end
+  bmcr_lock_runs #(
+      .CountW(CountW)
+  ) u_lock_runs (
+      .count_i     (count_q),
+      .count_bad_i (count_bad_q),
+      .locked_i    (locked_q),
+      .good_i      (good_q),
+      .bad_i       (bad_q),
+      .lock_count_i(loop_ctl_i.lock_count),
+      .count_o     (count_next),
+      .locked_o    (lock_next)
+  );
 
   // tick write
   logic tick_write;
