@@ -76,7 +76,7 @@ Rules where the specification leaves a choice
    * - holdover
      - entered once when the count of ticks without a measurement reaches ``HOLDOVER_TICKS``, and the count saturates at 65,535
    * - half a frame
-     - ``period_i`` and the rate of ``stream_ctl_i[ref_select]`` are taken when the measurement is compared, six cycles after it arrives with the sequencer idle
+     - the measurement's ``period`` and the rate of ``stream_ctl_i[ref_select]`` are taken in the cycle in which the measurement arrives, and a measurement that replaces one in its commit brings its own
    * - first measurement
      - O takes U, theta and T are cleared, and R, the ratio offset, the saturation flags, the counts, the lock and ``phase_error_o`` are left unchanged, also for the first measurement after a step
    * - differences
