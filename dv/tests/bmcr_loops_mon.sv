@@ -23,6 +23,15 @@ package bmcr_loops_mon_pkg;
   product_t expected_products[$];
   product_t issued_products[$];
 
+  // held fill samples of the scheduler's status, and moves of the ingress commit index
+  typedef struct {
+    realtime at;
+    logic [31:0] value;
+  } fill_t;
+
+  fill_t held_fills[NumStreams][$];
+  realtime commit_moves[NumStreams][$];
+
   // servo events
   realtime servo_ticks[$];
   realtime servo_ref_changes[$];
@@ -35,6 +44,8 @@ package bmcr_loops_mon_pkg;
     foreach (ratio_changes[s]) ratio_changes[s] = 0;
     expected_products.delete();
     issued_products.delete();
+    foreach (held_fills[s]) held_fills[s].delete();
+    foreach (commit_moves[s]) commit_moves[s].delete();
     servo_ticks.delete();
     servo_ref_changes.delete();
     servo_lock_rises.delete();
@@ -51,6 +62,7 @@ module bmcr_loops_rate_mon
     input logic rate_meas_valid_i,
     input bmcr_meas_t rate_meas_i,
     input bmcr_stream_ctl_t stream_ctl_i[NumStreams],
+    input bmcr_stream_status_t status_i[NumStreams],
     input logic prod_valid_o,
     input logic prod_ready_i,
     input bmcr_prod_req_t prod_o
@@ -79,6 +91,31 @@ module bmcr_loops_rate_mon
     end
     if (rst_ni === 1'b1 && prod_valid_o === 1'b1 && prod_ready_i === 1'b1)
       bmcr_loops_mon_pkg::issued_products.push_back('{$realtime, prod_o});
+    for (int s = 0; s < NumStreams; s++) begin
+      if (rst_ni === 1'b1 && (bmcr_loops_mon_pkg::held_fills[s].size() == 0 ||
+                              bmcr_loops_mon_pkg::held_fills[s][$].value !== status_i[s].fill))
+        bmcr_loops_mon_pkg::held_fills[s].push_back('{$realtime, status_i[s].fill});
+    end
+  end
+
+endmodule
+
+module bmcr_loops_commit_mon
+  import bmcr_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input bmcr_ingress_pub_t pub_o[NumStreams]
+);
+
+  logic [IndexW-1:0] commit_before[NumStreams];
+
+  always @(posedge clk_i) begin
+    for (int s = 0; s < NumStreams; s++) begin
+      if (rst_ni === 1'b1 && pub_o[s].commit_index !== commit_before[s])
+        bmcr_loops_mon_pkg::commit_moves[s].push_back($realtime);
+      commit_before[s] <= pub_o[s].commit_index;
+    end
   end
 
 endmodule
@@ -119,9 +156,16 @@ bind bmcr_rate_est bmcr_loops_rate_mon loops_rate_mon (
     .rate_meas_valid_i(rate_meas_valid_i),
     .rate_meas_i(rate_meas_i),
     .stream_ctl_i(stream_ctl_i),
+    .status_i(status_i),
     .prod_valid_o(prod_valid_o),
     .prod_ready_i(prod_ready_i),
     .prod_o(prod_o)
+);
+
+bind bmcr_ingress bmcr_loops_commit_mon loops_commit_mon (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .pub_o(pub_o)
 );
 
 bind bmcr_servo bmcr_loops_servo_mon loops_servo_mon (

@@ -23,44 +23,129 @@ task automatic loops_read_fill(int unsigned s, output real fill);
   fill = loops_fill_of(data);
 endtask
 
-// FILL holds the latest sample, the one of the newest record or of the record still on its way
-function automatic void loops_check_fill_reads(int unsigned s, string what);
-  bmcr_loops_mon_pkg::record_t records[$];
-  int unsigned newest;
-  int unsigned wrong;
-  int unsigned compared;
-  foreach (bmcr_loops_mon_pkg::rate_records[i])
-    if (bmcr_loops_mon_pkg::rate_records[i].meas.stream == StreamW'(s))
-      records.push_back(bmcr_loops_mon_pkg::rate_records[i]);
-  newest = 0;
-  wrong = 0;
-  compared = 0;
-  for (int i = 0; i < loops_fill_read_at[s].size(); i++) begin
-    while (newest + 1 < records.size() && records[newest+1].at <= loops_fill_read_at[s][i])
-      newest++;
-    if (records.size() < 2 || records[0].at > loops_fill_read_at[s][i] ||
-        newest + 1 >= records.size())
-      continue;
-    compared++;
-    if (loops_fill_read_value[s][i] !== records[newest].meas.fill &&
-        loops_fill_read_value[s][i] !== records[newest+1].meas.fill) begin
-      wrong++;
-      if (wrong <= 3)
-        fail($sformatf(
-             "%s: FILL 0x%08h at %0t, the latest records carry 0x%08h and 0x%08h",
-             what,
-             loops_fill_read_value[s][i],
-             loops_fill_read_at[s][i],
-             records[newest].meas.fill,
-             records[newest+1].meas.fill
-             ));
-    end
+// The fill is sampled in the first frame prepared after the commit index moves and held (the
+// unit specification, Scheduler, Fill). FILL shows the held sample, a record carries the sample
+// held as its frame is prepared, about a period before its report, and every packet's commit is
+// followed by a new sample within two frame periods, the next group's preparation.
+localparam real LoopsFillReadUs = 1.0;
+localparam real LoopsRecordFrameUs = 3.0 * LoopsFrameNs / 1000.0;
+localparam real LoopsSampleAfterCommitUs = 2.0 * LoopsFrameNs / 1000.0;
+localparam real LoopsCommitBurstUs = 5.0;
+
+// index of the last held sample taken at or before a time, or -1
+function automatic int loops_held_at(int unsigned s, realtime at);
+  int low;
+  int high;
+  int middle;
+  low  = -1;
+  high = bmcr_loops_mon_pkg::held_fills[s].size() - 1;
+  while (low < high) begin
+    middle = (low + high + 1) / 2;
+    if (bmcr_loops_mon_pkg::held_fills[s][middle].at <= at) low = middle;
+    else high = middle - 1;
   end
-  note($sformatf("%s: %0d FILL reads compared with the records, %0d differ", what, compared, wrong
+  return low;
+endfunction
+
+// whether a value was the held sample at some time first_at one time to another
+function automatic bit loops_held_between(int unsigned s, realtime first_at, realtime last,
+                                          logic [31:0] value);
+  int first;
+  first = loops_held_at(s, first_at);
+  if (first < 0) first = 0;
+  for (int i = first; i < bmcr_loops_mon_pkg::held_fills[s].size(); i++) begin
+    if (bmcr_loops_mon_pkg::held_fills[s][i].at > last) break;
+    if (bmcr_loops_mon_pkg::held_fills[s][i].value === value) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+function automatic void loops_check_fill_reads(int unsigned s, string what);
+  realtime first_at;
+  realtime last;
+  realtime move;
+  int unsigned wrong_reads;
+  int unsigned wrong_records;
+  int unsigned records;
+  int unsigned commits;
+  int unsigned unsampled;
+  int following;
+  if (loops_fill_read_at[s].size() == 0) begin
+    fail($sformatf("%s: no FILL reads to compare", what));
+    return;
+  end
+  first_at  = loops_fill_read_at[s][0];
+  last = loops_fill_read_at[s][$];
+
+  // FILL reads
+  wrong_reads = 0;
+  foreach (loops_fill_read_at[s][i]) begin
+    if (loops_held_between(s, loops_fill_read_at[s][i] - LoopsFillReadUs * 1000.0 * SimPerLocalNs,
+                           loops_fill_read_at[s][i], loops_fill_read_value[s][i]))
+      continue;
+    wrong_reads++;
+    if (wrong_reads <= 3)
+      fail($sformatf("%s: FILL 0x%08h at %0t was not the held sample", what,
+                     loops_fill_read_value[s][i], loops_fill_read_at[s][i]));
+  end
+
+  // records of the stream over the reads
+  wrong_records = 0;
+  records = 0;
+  foreach (bmcr_loops_mon_pkg::rate_records[i]) begin
+    if (bmcr_loops_mon_pkg::rate_records[i].meas.stream != StreamW'(s) ||
+        bmcr_loops_mon_pkg::rate_records[i].at < first_at ||
+        bmcr_loops_mon_pkg::rate_records[i].at > last)
+      continue;
+    records++;
+    if (loops_held_between(s, bmcr_loops_mon_pkg::rate_records[i].at -
+                           LoopsRecordFrameUs * 1000.0 * SimPerLocalNs,
+                           bmcr_loops_mon_pkg::rate_records[i].at,
+                           bmcr_loops_mon_pkg::rate_records[i].meas.fill))
+      continue;
+    wrong_records++;
+    if (wrong_records <= 3)
+      fail($sformatf("%s: the record at %0t carries fill 0x%08h, not a sample held before it",
+                     what, bmcr_loops_mon_pkg::rate_records[i].at,
+                     bmcr_loops_mon_pkg::rate_records[i].meas.fill));
+  end
+
+  // a new sample after the last commit move of each packet
+  commits = 0;
+  unsampled = 0;
+  foreach (bmcr_loops_mon_pkg::commit_moves[s][i]) begin
+    move = bmcr_loops_mon_pkg::commit_moves[s][i];
+    if (move < first_at || move > last - LoopsSampleAfterCommitUs * 1000.0 * SimPerLocalNs) continue;
+    if (i + 1 < bmcr_loops_mon_pkg::commit_moves[s].size() &&
+        bmcr_loops_mon_pkg::commit_moves[s][i+1] - move < LoopsCommitBurstUs * 1000.0 * SimPerLocalNs)
+      continue;
+    commits++;
+    following = loops_held_at(s, move) + 1;
+    if (following < bmcr_loops_mon_pkg::held_fills[s].size() &&
+        bmcr_loops_mon_pkg::held_fills[s][following].at - move <=
+        LoopsSampleAfterCommitUs * 1000.0 * SimPerLocalNs)
+      continue;
+    unsampled++;
+    if (unsampled <= 3)
+      fail($sformatf("%s: no fill sample within %0.1f us of the commit at %0t", what,
+                     LoopsSampleAfterCommitUs, move));
+  end
+  note($sformatf(
+       "%s: %0d FILL reads, %0d not the held sample; %0d records, %0d without a held sample; %0d packets committed, %0d without a new sample",
+       what,
+       loops_fill_read_at[s].size(),
+       wrong_reads,
+       records,
+       wrong_records,
+       commits,
+       unsampled
        ));
-  check(compared >= 100, $sformatf("%s: only %0d FILL reads compared with the records", what,
-                                   compared));
-  check(wrong == 0, $sformatf("%s: %0d FILL reads show no recorded sample", what, wrong));
+  check(loops_fill_read_at[s].size() >= 100 && records >= 20 && commits >= 20, $sformatf(
+        "%s: only %0d FILL reads, %0d records and %0d commits compared", what,
+        loops_fill_read_at[s].size(), records, commits));
+  check(wrong_reads == 0 && wrong_records == 0 && unsampled == 0, $sformatf(
+        "%s: the fill sampling differs first_at the held sample (%0d reads, %0d records, %0d commits)",
+        what, wrong_reads, wrong_records, unsampled));
 endfunction
 
 task automatic loops_read_ratio_ppm(int unsigned s, output real ppm);
@@ -225,6 +310,65 @@ task automatic loops_fill_end(string what, output real low, output real high,
         ));
 endtask
 
+// The ratio clamp bounds the speed of the fill correction (the unit specification, Rate
+// estimator): ten samples need at least 10 / (1,000 ppm - d) frames, d being the talker's drift
+// in the direction of the correction, which is 217 ms for the talker 40 ppm fast. The check
+// therefore waits for RATIO to stay off its clamp for 2 ms, and fails if that has not happened by
+// the bound plus the timestamp loop's settling of 32 ms at the default rate gains. It then lets
+// that loop settle once more before the window of loops_fill_end.
+localparam real LoopsClampPpm = 1000.0;
+localparam real LoopsClampSeenPpm = 999.0;
+localparam real LoopsTimestampSettleUs = 32_000.0;
+localparam real LoopsClampQuietUs = 2_000.0;
+localparam real LoopsClampPollUs = 100.0;
+
+task automatic loops_wait_unclamped(real sign, realtime shifted, string what, output real bound_us,
+                                    output real left_us, output real clamped_us);
+  real slew_ppm;
+  real deadline_us;
+  real ppm;
+  real quiet_from;
+  real last_read;
+  bit quiet;
+  slew_ppm = LoopsClampPpm - sign * loops_drift_ppm(LoopsFillStream);
+  bound_us = LoopsOffsetSamples / (slew_ppm * 1.0e-6) * LoopsFrameNs / 1000.0;
+  deadline_us = bound_us + LoopsTimestampSettleUs;
+  clamped_us = 0.0;
+  quiet = 1'b0;
+  quiet_from = 0.0;
+  last_read = timing_us_since(shifted);
+  left_us = -1.0;
+  while (left_us < 0.0 && timing_us_since(shifted) < deadline_us) begin
+    loops_read_ratio_ppm(LoopsFillStream, ppm);
+    if (timing_abs(ppm) >= LoopsClampSeenPpm) begin
+      clamped_us += timing_us_since(shifted) - last_read;
+      quiet = 1'b0;
+    end else if (!quiet) begin
+      quiet = 1'b1;
+      quiet_from = timing_us_since(shifted);
+    end else if (timing_us_since(shifted) - quiet_from >= LoopsClampQuietUs) begin
+      left_us = quiet_from;
+    end
+    last_read = timing_us_since(shifted);
+    wait_us(LoopsClampPollUs);
+  end
+  note($sformatf(
+       "%s: RATIO at its clamp for %0.1f ms in all, off it from %0.1f ms after the change, bound %0.1f ms, deadline %0.1f ms",
+       what,
+       clamped_us / 1000.0,
+       left_us / 1000.0,
+       bound_us / 1000.0,
+       deadline_us / 1000.0
+       ));
+  check(left_us >= 0.0, $sformatf(
+        "%s: RATIO still at its clamp %0.1f ms after the change, %0.1f ms past the bound of %0.1f ms",
+        what,
+        deadline_us / 1000.0,
+        LoopsTimestampSettleUs / 1000.0,
+        bound_us / 1000.0
+        ));
+endtask
+
 // fill 10 samples off, corrected by faster fill gains written before the enable
 task automatic test_loops_fill_offset(real sign);
   realtime shifted;
@@ -232,9 +376,12 @@ task automatic test_loops_fill_offset(real sign);
   real low;
   real high;
   real ratio_ppm;
+  real bound_us;
+  real left_us;
+  real clamped_us;
   string what;
   what = sign > 0.0 ? "fill_offset" : "fill_offset_minus";
-  watchdog_cycles = 64'd48_000_000;
+  watchdog_cycles = 64'd140_000_000;
   loops_fill_setup(LoopsFillDriftPpm);
 
   // KP_SHIFT -4 and KI_SHIFT -7: a fill time constant of about 20 ms, against 32 ms of timestamp
@@ -242,18 +389,25 @@ task automatic test_loops_fill_offset(real sign);
   global_cfg.fill_shifts = {18'd0, 6'h39, 2'd0, 6'h3C};
   global_cfg.fill_limit = 32'h7FFF_FFFF;
   loops_fill_start_offset(sign, what, shifted, start_error);
-  while (timing_us_since(shifted) < 80_000.0) wait_us(1_000.0);
+  loops_wait_unclamped(sign, shifted, what, bound_us, left_us, clamped_us);
+  if (left_us >= 0.0) begin
+    while (timing_us_since(shifted) < left_us + LoopsTimestampSettleUs) wait_us(1_000.0);
+  end
   loops_fill_end(what, low, high, ratio_ppm);
   timing_expect_clean("at the end");
   expect_played(3000);
   timing_watch_run = 1'b0;
   stop_talkers();
   note($sformatf(
-       "figure %s start %0.3f, FILL %0.3f to %0.3f samples from the target 80 ms later, RATIO %0.3f ppm",
+       "figure %s start %0.3f, RATIO off its clamp %0.1f ms after the change (bound %0.1f ms), FILL %0.3f to %0.3f samples from the target %0.1f to %0.1f ms after the change, RATIO %0.3f ppm",
        what,
        start_error,
+       left_us / 1000.0,
+       bound_us / 1000.0,
        low - real'(stream_cfg[LoopsFillStream].fill_target),
        high - real'(stream_cfg[LoopsFillStream].fill_target),
+       timing_us_since(shifted) / 1000.0 - 10.0,
+       timing_us_since(shifted) / 1000.0,
        ratio_ppm
        ));
 endtask
