@@ -99,6 +99,8 @@ Tests
      - change of reference at run time, in place and with the ramp when look-ahead is short, with small rings and short latency. After the ramp, ``FILL`` of the restarted stream is read once it leaves zero at the stream's first measurement, at most 3 ms after the stream resumes, and must lie within 8 samples of the target
    * - ``ref_switch_200ppm``
      - change of reference from a talker at -100 ppm to a resampled stream whose talker runs at +100 ppm, committed at the moment that puts the first measurement of the new reference within ``LOCK_THRESHOLD``. The servo's runs are replayed from the ticks and measurements at its ports with both runs ended at ``ref_change_i``, and ``locked_o`` must rise within 20 cycles after the tick at which that good run reaches ``LOCK_COUNT``, never before. After lock every sample of the new reference leaves within +/-100 ns of its due time plus ``CODEC_LATENCY`` for 10 ms, and none is skipped or repeated
+   * - ``wclk_half_glitch``
+     - word-clock edges at 0, 256 and 512 bit clocks on a locked 2-channel reference, once after a wrap (the edge at 0 held low, so the count wraps there) and once after an edge. By the interface's period rule the edge at 256 cuts the period after the wrap and starts one after the edge, and the edge at 512 starts one in both cases. Every frame of the reference from one period before the edge at 0 to bit 1,536 must start at the rule's bit with the rule's length and play silence or the rule's index, and ``PORT_UNDERRUN`` and ``GROUP_MISSED`` stay clear, because the group is sent by bit 64
    * - ``glitch_period``
      - three resampled 16-channel streams with one-frame packets, so that every word-clock edge reports three measurements while the resampler keeps the multiplier busy, and 24 glitches of the word clock 3 to 26 bit clocks after an edge. Every product job must carry the frame operand of the period that its measurement carries, the U of every measurement (departure minus the overshoot time, due and ``CODEC_LATENCY``) must stay within 100 ns of the first, and ``RATIO`` of every stream, read every few microseconds, must stay within its spread over 3 ms before the glitches plus 5 ppm, where a product job that took the glitch's period moves it by hundreds of ppm. The fill loop is shifted out so that the ratio shows the timestamp loop alone
    * - ``ref_switch_records``
@@ -236,6 +238,8 @@ The top-level loop tests give these results with seed 1, each measured by ``make
      - first measurement of the new reference 3.6 ns early, lock 22 ticks after the change of reference, at the tick at which the good run from the change reaches ``LOCK_COUNT``, and a worst departure of 4.5 ns over the 10 ms after lock
    * - ``glitch_period``
      - all 1,323 product jobs over the glitches carry their measurement's period, U of every measurement within 4.0 ns, ``RATIO`` within 2.6 ppm of its mean before the glitches against bounds of 6.9 ppm
+   * - ``wclk_half_glitch``
+     - after a wrap the edge at 256 cuts the period, its frame plays silence and the grid is kept (the frame at bit 1,536 leaves 1.9 ns early). After an edge the edges at 256 and 512 both start a period, so the reference plays every later index one frame early (20,834 ns), as the rule gives. What the servo does after that is not checked
    * - ``ref_switch_records``
      - no measurement of either stream in its old role after the write, 205 reference measurements of the new reference and 128 rate measurements of the old one within 5 ms
 

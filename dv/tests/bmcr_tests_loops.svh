@@ -1429,12 +1429,159 @@ task automatic test_loops_ref_switch_records();
   stop_talkers();
 endtask
 
+// Word-clock edges at 0, 256 and 512 bit clocks, after a wrap (the edge at 0 missing, so the
+// count wraps there) and after an edge. The interface's period rule (Codec ports, Groups and
+// silence) gives for a 2-channel reference, whose group is sent by bit 64:
+//   after a wrap, 256 cuts (P 256 after a wrap) and 512 starts: the grid is kept,
+//   after an edge, 256 and 512 both start (P 256 after an edge): the groups move a period early.
+// Each frame of port 0 is checked for its position from the edge at 0, its length and its index.
+localparam int unsigned LoopsHalfGlitchBits = BitsPerPeriod / 2;
+localparam int LoopsSilentFrame = -100;
+// The synthesizer follows the servo, whose answer to a group played a frame early moves the bit
+// clock by up to 1,000 ppm within the frames checked, so a frame's bit from local time may be off
+// by two. The rule's alternatives lie 256 bits apart.
+localparam int LoopsHalfGlitchSlackBits = 3;
+localparam int LoopsHalfGlitchAt[6] = '{-512, 0, 256, 512, 1024, 1536};
+localparam int LoopsHalfGlitchLength[6] = '{512, 256, 256, 512, 512, 512};
+localparam int LoopsHalfGlitchAfterWrap[6] = '{-1, 0, LoopsSilentFrame, 1, 2, 3};
+localparam int LoopsHalfGlitchAfterEdge[6] = '{-1, 0, 1, 2, 3, 4};
+
+// a rise 256 bit clocks after the edge at 0, released low so that the rise at 512 still comes
+task automatic loops_wclk_half_glitch(bit after_wrap, output logic [LocalTimeW-1:0] edge_zero);
+  longint unsigned rise;
+  @(posedge wclk);
+  rise = bclk_falls;
+  if (after_wrap) begin
+    while (bclk_falls < rise + BitsPerPeriod - 100) @(negedge bclk);
+    force wclk = 1'b0;
+    while (bclk_falls < rise + BitsPerPeriod) @(negedge bclk);
+    edge_zero = wclk_rise_times[$];
+    void'(wclk_rise_times.pop_back());
+    rise = bclk_falls;
+  end else begin
+    edge_zero = wclk_rise_times[$];
+    @(negedge bclk);
+    force wclk = 1'b0;
+  end
+  while (bclk_falls < rise + LoopsHalfGlitchBits) @(negedge bclk);
+  force wclk = 1'b1;
+  wclk_rise_times.push_back(local_at_now());
+  repeat (2) @(negedge bclk);
+
+  // a released variable keeps its forced value, and the synthesizer's next write is the rise
+  force wclk = 1'b0;
+  @(negedge bclk);
+  release wclk;
+endtask
+
+function automatic void loops_half_glitch_frames(logic [LocalTimeW-1:0] edge_zero,
+                                                 bit after_wrap, string what,
+                                                 output real departure_ns);
+  bmcr_codec_frame frame;
+  int unsigned found;
+  int position;
+  int offset;
+  logic [IndexW-1:0] first;
+  logic [IndexW-1:0] index;
+  bit first_seen;
+  bit full;
+  first_seen = 1'b0;
+  found = 0;
+  departure_ns = 0.0;
+  first = '0;
+  foreach (codec_log[0][j]) begin
+    frame = codec_log[0][j];
+    position = $rtoi($floor(local_diff_ns(frame.start, edge_zero) / bclk_period_ns() - 2.5 + 0.5));
+    if (position < LoopsHalfGlitchAt[0] - 8 || position > LoopsHalfGlitchAt[5] + 8) continue;
+    if (found >= $size(LoopsHalfGlitchAt)) begin
+      fail($sformatf("%s: port 0 frame %0d at bit %0d, more frames than the rule gives", what,
+                     frame.number, position));
+      continue;
+    end
+    offset = after_wrap ? LoopsHalfGlitchAfterWrap[found] : LoopsHalfGlitchAfterEdge[found];
+    if (!first_seen) begin
+      first = integ_full_index(0, frame.sample(0) [15:0]) - IndexW'(offset);
+      first_seen = 1'b1;
+    end
+    if (offset == LoopsSilentFrame) begin
+      full = errors_frame_silent(frame);
+      index = '0;
+    end else begin
+      index = first + IndexW'(offset);
+      full  = 1'b1;
+      for (int unsigned c = 0; c < stream_cfg[0].channels; c++)
+        full &= frame.sample(c) == sample_code(0, c, index);
+      departure_ns = departure_error_ns(0, frame, index);
+    end
+    note($sformatf(
+         "%s: port 0 frame %0d at bit %0d, %0d bits, slot 0 0x%06h, %s", what, frame.number,
+         position, frame.bits, frame.sample(0),
+         offset == LoopsSilentFrame ? "expected silent" : $sformatf(
+         "expected index %0d", index)));
+    check(position >= LoopsHalfGlitchAt[found] - LoopsHalfGlitchSlackBits &&
+              position <= LoopsHalfGlitchAt[found] + LoopsHalfGlitchSlackBits &&
+              frame.bits == LoopsHalfGlitchLength[found] && full, $sformatf(
+          "%s: port 0 frame %0d at bit %0d with %0d bits plays 0x%06h, expected bit %0d, %0d bits and %s",
+          what,
+          frame.number,
+          position,
+          frame.bits,
+          frame.sample(0),
+          LoopsHalfGlitchAt[found],
+          LoopsHalfGlitchLength[found],
+          offset == LoopsSilentFrame ? "silence" : $sformatf("index %0d", index)
+          ));
+    found++;
+  end
+  check(found == $size(LoopsHalfGlitchAt), $sformatf(
+        "%s: %0d frames of port 0 around the edges, the rule gives %0d", what, found,
+        $size(LoopsHalfGlitchAt)));
+endfunction
+
+task automatic test_loops_wclk_half_glitch();
+  localparam string What = "wclk_half_glitch";
+  logic [LocalTimeW-1:0] edge_zero;
+  logic [31:0] data;
+  real took_us;
+  real departure_ns;
+  string name;
+  watchdog_cycles = 64'd12_000_000;
+  timing_defaults();
+  timing_reference(0, 2, 0, 192, 48, 250_000);
+  timing_silent_rest();
+  bringup(0);
+  start_talkers(1'b0);
+  timing_watch_start();
+  timing_wait_lock(timing_enable_at, TimingLockLimitUs, What, took_us);
+  wait_us(1000.0);
+  check(integ_aligned[0] && integ_failures[0] == 0, $sformatf(
+        "%s: port 0 does not play its indices before the edges", What));
+  port_mode[0] = PortUnchecked;
+  for (int round = 0; round < 2; round++) begin
+    name = $sformatf("%s after %s", What, round == 0 ? "a wrap" : "an edge");
+    apb_write(stream_reg(0, RegEvents), EventsAll);
+    loops_wclk_half_glitch(round == 0, edge_zero);
+    wait_us(100.0);
+    loops_half_glitch_frames(edge_zero, round == 0, name, departure_ns);
+    apb_read(stream_reg(0, RegEvents), data);
+    check(!data[EvGroupMissed] && !data[EvPortUnderrun] && !data[EvUnderrun] && data[2:0] == 3'b000,
+          $sformatf("%s: stream 0 EVENTS 0x%03h, the rule gives none for a group sent by bit 64",
+                    name, data));
+    note($sformatf("figure %s: index of the frame at bit 1536 leaves %0.1f ns from its due time",
+                   name, departure_ns));
+    wait_us(1000.0);
+  end
+  timing_watch_run = 1'b0;
+  stop_talkers();
+endtask
+
 task automatic tests_loops_run(input string name, output bit found);
   found = 1'b1;
   case (name)
     "fill_offset": test_loops_fill_offset(1.0);
     "fill_offset_minus": test_loops_fill_offset(-1.0);
     "fill_offset_reset": test_loops_fill_offset_reset();
+    "wclk_half_glitch": test_loops_wclk_half_glitch();
     "meas_count_plus1000": test_loops_meas_count();
     "lock_time_1ms": test_loops_lock_1ms(100.0);
     "lock_time_1ms_minus": test_loops_lock_1ms(-100.0);
