@@ -181,6 +181,8 @@ package bmcr_loop_model_pkg;
     int unsigned last_ki;
     int unsigned gear_kp;
     bit gear_applied;
+    int unsigned last_n;
+    bit proportional_dropped;
 
     function new();
       loop = new();
@@ -202,6 +204,8 @@ package bmcr_loop_model_pkg;
       idle_ticks = 0;
       holdover = 0;
       step_seen = 0;
+      last_n = 0;
+      proportional_dropped = 0;
     endfunction
 
     function longint limit();
@@ -273,12 +277,19 @@ package bmcr_loop_model_pkg;
 
       // update or count
       if (fresh) begin
+        proportional_dropped = 0;
         update(fresh_error);
         fresh = 0;
         idle_ticks = 0;
         holdover = 0;
       end else begin
+        // a measurement overdue by about half an interval drops the proportional term
         loop.extend();
+        proportional_dropped = 0;
+        if (interval_shift(idle_ticks + 1) > last_n) begin
+          proportional_dropped = loop.out != clamp(loop.integ, limit());
+          loop.out = clamp(loop.integ, limit());
+        end
         if (idle_ticks < IdleMax) idle_ticks++;
         if (!holdover && idle_ticks >= loop_ctl.holdover_ticks) begin
           holdover = 1;
@@ -323,6 +334,7 @@ package bmcr_loop_model_pkg;
       int unsigned kp_new;
       longint sum;
       n = interval_shift(idle_ticks + 1);
+      last_n = n;
       kp_old = proportional_shift(loop.locked ? loop_ctl.trk_kp_shift : loop_ctl.acq_kp_shift, n);
       ki = integral_shift(loop.locked ? loop_ctl.trk_ki_shift : loop_ctl.acq_ki_shift, n);
       last_kp = kp_old;

@@ -216,7 +216,7 @@ module bmcr_servo_tb;
 
     // one update per fresh measurement, holding in between
     if (issued && word_arrived && !fresh_before && (holdover_before || !model.holdover)
-        && observed_word != previous_word && words_seen > 1)
+        && !model.proportional_dropped && observed_word != previous_word && words_seen > 1)
       fail($sformatf(
            "output moved from %0d to %0d without a fresh measurement", previous_word, observed_word
            ));
@@ -826,15 +826,24 @@ module bmcr_servo_tb;
   task automatic holdover_run(int unsigned ticks_limit);
     bmcr_loop_ctl_t value;
     longint held;
+    longint word_before;
     value = default_loop();
     value.holdover_ticks = 16'(ticks_limit);
     set_loop(value);
     plant_freq = -10.0 * PpmUnits;
     run_until_locked(8000);
+    word_before = observed_word;
 
-    // no measurements: holdover at exactly the limit
+    // No measurements: the first tick holds I + P, the second, overdue by half an interval at
+    // one measurement a tick, issues the integrator alone, and holdover comes at exactly the limit.
     for (int unsigned k = 1; k <= ticks_limit + 40; k++) begin
       run_interval(1'b0);
+      if (k == 1 && ticks_limit > 1 && observed_word != word_before)
+        fail($sformatf("word %0d at the first tick without a measurement, expected %0d held",
+                       observed_word, word_before));
+      if (k == 2 && ticks_limit > 2 && observed_word != model.integ())
+        fail($sformatf("word %0d at the second tick without a measurement, integrator %0d",
+                       observed_word, model.integ()));
       if (k == ticks_limit - 1 && model.holdover) fail("holdover one tick early");
       if (k == ticks_limit) begin
         if (!model.holdover) fail("no holdover at the limit");
