@@ -92,11 +92,24 @@ module bmcr_servo
 
   assign arrive_low = {1'b0, ref_meas_i.departure[HalfW-1:0]} - {1'b0, ref_meas_i.due[HalfW-1:0]};
 
+  // half a frame of the edge that the measurement belongs to
+  logic [1:0] frame_shift;
+  logic [PeriodW-1:0] half_frame_q;
+
+  always_comb begin
+    unique case (stream_ctl_i[global_ctl_i.ref_select].rate)
+      Rate96k:  frame_shift = 2'd2;
+      Rate192k: frame_shift = 2'd3;
+      default:  frame_shift = 2'd1;
+    endcase
+  end
+
   always_ff @(posedge clk_i) begin
     if (ref_meas_valid_i) begin
       meas_low_q    <= arrive_low[HalfW-1:0];
       meas_borrow_q <= arrive_low[HalfW];
       meas_high_q   <= ref_meas_i.departure[TimeW-1:HalfW] - ref_meas_i.due[TimeW-1:HalfW];
+      half_frame_q  <= ref_meas_i.period >> frame_shift;
     end
   end
 
@@ -325,20 +338,6 @@ module bmcr_servo
     end
   end
 
-  // half a frame of the reference
-  logic [PeriodW-1:0] half_frame;
-  logic [1:0] frame_shift;
-
-  always_comb begin
-    unique case (stream_ctl_i[global_ctl_i.ref_select].rate)
-      Rate96k:  frame_shift = 2'd2;
-      Rate192k: frame_shift = 2'd3;
-      default:  frame_shift = 2'd1;
-    endcase
-  end
-
-  assign half_frame = period_i >> frame_shift;
-
   // value outside [-bound, bound]
   logic signed [WorkW-1:0] compared;
   logic [HalfW-1:0] bound;
@@ -365,7 +364,7 @@ module bmcr_servo
   end
 
   assign compared = compare_error_q ? WorkW'(fresh_error_q) : work_q;
-  assign bound = ({HalfW{bound_sel_q.half_frame}} & half_frame) |
+  assign bound = ({HalfW{bound_sel_q.half_frame}} & half_frame_q) |
       ({HalfW{bound_sel_q.lock}} & loop_ctl_i.lock_threshold) |
       ({HalfW{bound_sel_q.unlock}} & loop_ctl_i.unlock_threshold) |
       ({HalfW{bound_sel_q.limit}} & limit_q);
@@ -650,14 +649,15 @@ module bmcr_servo
     end
   end
 
-  // fields that belong to the rate estimator
+  // fields that belong to the rate estimator, and the time base's period,
+  // since each measurement brings its own
   logic unused_inputs;
 
   assign unused_inputs = ^{
     ref_meas_i.stream,
     ref_meas_i.overshoot,
     ref_meas_i.fill,
-    ref_meas_i.period,
+    period_i,
     loop_ctl_i.rate_kp_shift,
     loop_ctl_i.rate_ki_shift,
     loop_ctl_i.fill_kp_shift,
