@@ -74,7 +74,7 @@ Rules where the specification leaves a choice
    * - enable low
      - the servo ignores measurements, steps, reference changes and ticks. I, Y, the saturation flags, the counts and holdover are held at zero, a fresh measurement is dropped and the servo is unlocked. ``phase_error_o`` and ``freq_o`` keep their last values.
    * - holdover
-     - entered once when the count of ticks without a measurement reaches ``HOLDOVER_TICKS``, and the count saturates at 65,535
+     - entered once when the count of ticks without a measurement reaches ``HOLDOVER_TICKS``, and the count saturates at 65,535. The proportional term is dropped earlier, at the first tick without a measurement whose n exceeds that of the last update: the second tick without a measurement with 125 us packets and the twelfth with 1 ms packets. The n of the last update is cleared while the enable is low and kept through steps and changes of reference.
    * - half a frame
      - the measurement's ``period`` and the rate of ``stream_ctl_i[ref_select]`` are taken in the cycle in which the measurement arrives, and a measurement that replaces one in its commit brings its own
    * - first measurement

@@ -608,7 +608,7 @@ At each tick, in this order:
 
 #. A step since the previous tick discards the fresh measurement, clears the lock, ends both runs and leaves Y as it is.
 #. A fresh measurement updates the loop with the gains in force (acquisition while unlocked, tracking while locked), scaled to the measurement interval. N is one more than the count of ticks without a measurement, which is the number of ticks since the previous update, and n is log2 of N rounded at 1.5 times each power of two: 0 for N = 1, 1 for N = 2, 2 for N = 3 to 5, 3 for N = 6 to 11, 4 for N = 12 to 23 and 5 for N of 24 or more. The shifts used are ``kp = max(KP_SHIFT, n + 1)`` and ``ki = max(KI_SHIFT - n, n + 2)``, so with one measurement per tick they are the registers' own. ``P = E >>> kp``, ``D = E >>> ki``. D is set to zero when it would push further in the direction in which the last output saturated, and also when it would push further in the direction in which ``I + P`` lies beyond the limit, with I before this update (``I + P > L`` and D positive, or ``I + P < -L`` and D negative). ``I = clamp(I + D, -L, L)``, and ``Y = clamp(I + P, -L, L)``, with the saturation flags set when the clamp acts. The magnitude of E then counts as good when it is at most ``LOCK_THRESHOLD`` and as bad when it exceeds ``UNLOCK_THRESHOLD``. A good error starts a good run of one tick, or extends the good run in progress by one, and clears the bad run. A bad error does the same for the bad run, and an error between the two ends both runs. When the good run has reached ``LOCK_COUNT`` ticks at a good error, the servo locks, and when the bad run has reached ``LOCK_COUNT`` ticks at a bad error, it unlocks. At a change of lock the integrator is handed over to the new gains. With P_old and P_new the terms E shifted by the kp of the old and the new gains with the same n, and ``T = I + P_old - P_new`` with I as this update left it, a lock sets ``I = clamp(T, -L, L)``. An unlock sets ``I = T`` when the clamp of Y did not act in this update and T lies within [-L, L], and keeps I otherwise. While the acquisition kp is not above the tracking kp, the next output at the same E therefore equals Y whenever an integrator within the limits can give it. An unlock from a large error, whose Y saturated, leaves I alone, because the stronger acquisition term saturates the output in the same direction, and the hand-over never clamps I at the limit opposite to the error. The tick count without a measurement and holdover are cleared.
-#. A tick without a fresh measurement extends the run in progress, good or bad, by one tick, and counts as a tick without a measurement. When that count reaches ``HOLDOVER_TICKS`` the servo enters holdover, drops the lock, ends both runs and sets ``Y = clamp(I, -L, L)``.
+#. A tick without a fresh measurement extends the run in progress, good or bad, by one tick, and counts as a tick without a measurement. Its own n, formed from its N as for an update, is compared with the n of the last update, which is zero before the first update. When it is larger, the measurement is overdue by about half an interval or more, and the tick sets ``Y = clamp(I, -L, L)``, so the word holds the frequency estimate without the last proportional term. When the count reaches ``HOLDOVER_TICKS`` the servo enters holdover, drops the lock, ends both runs and sets ``Y = clamp(I, -L, L)``.
 #. ``freq_o`` takes Y and ``freq_valid_o`` pulses.
 
 Lock is thus qualified over elapsed time. A run of ``LOCK_COUNT`` ticks spans ``LOCK_COUNT`` x 125 us whatever the packet interval, and it contains at least one measurement because it starts with one. With one measurement per tick (125 us packets) it is ``LOCK_COUNT`` good errors in a row. With 1 ms packets and the default ``LOCK_COUNT`` of 16 the servo locks at the third good error in a row.
