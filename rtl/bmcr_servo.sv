@@ -512,6 +512,13 @@ module bmcr_servo
   assign meas_commit = state_q == SeqCommit && !commit_stale_q && enable;
   assign meas_beyond = !locked_q && exceeds;
 
+  // An unlock keeps I when the output saturated, since the stronger
+  // acquisition term saturates it the same way, or when the hand-over sum
+  // lies beyond the limit, where no integrator keeps the word continuous.
+  logic handover_keep;
+
+  assign handover_keep = locked_q && (saturated_high_q || saturated_low_q || exceeds);
+
   // reference changes that meet a tick wait for its end
   logic change_now;
 
@@ -598,7 +605,7 @@ module bmcr_servo
       saturated_low_q  <= exceeds && negative;
     end else if (tick_write) begin
       if (update) begin
-        integral_q   <= lock_next != locked_q ? clamped : keep_q;
+        integral_q   <= lock_next != locked_q && !handover_keep ? clamped : keep_q;
         miss_count_q <= '0;
         holdover_q   <= 1'b0;
       end else begin
