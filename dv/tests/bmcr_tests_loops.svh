@@ -47,7 +47,7 @@ function automatic int loops_held_at(int unsigned s, realtime at);
   return low;
 endfunction
 
-// whether a value was the held sample at some time first_at one time to another
+// whether a value was the held sample at some time from one time to another
 function automatic bit loops_held_between(int unsigned s, realtime first_at, realtime last,
                                           logic [31:0] value);
   int first;
@@ -144,7 +144,7 @@ function automatic void loops_check_fill_reads(int unsigned s, string what);
         "%s: only %0d FILL reads, %0d records and %0d commits compared", what,
         loops_fill_read_at[s].size(), records, commits));
   check(wrong_reads == 0 && wrong_records == 0 && unsampled == 0, $sformatf(
-        "%s: the fill sampling differs first_at the held sample (%0d reads, %0d records, %0d commits)",
+        "%s: the fill sampling differs from the held sample (%0d reads, %0d records, %0d commits)",
         what, wrong_reads, wrong_records, unsampled));
 endfunction
 
@@ -189,6 +189,14 @@ endtask
 function automatic real loops_drift_ppm(int unsigned s);
   real ratio;
   ratio = (1.0 + talker_cfg[s].drift_ppm * 1.0e-6) / (1.0 + timing_synth_offset_ppm(96) * 1.0e-6);
+  return (ratio - 1.0) * 1.0e6;
+endfunction
+
+// talker drift against the word clock once it follows the reference talker, in ppm
+function automatic real loops_nominal_drift_ppm(int unsigned s);
+  real ratio;
+  ratio = (1.0 + talker_cfg[s].drift_ppm * 1.0e-6) /
+      (1.0 + talker_cfg[reference_stream].drift_ppm * 1.0e-6);
   return (ratio - 1.0) * 1.0e6;
 endfunction
 
@@ -330,7 +338,7 @@ task automatic loops_wait_unclamped(real sign, realtime shifted, string what, ou
   real quiet_from;
   real last_read;
   bit quiet;
-  slew_ppm = LoopsClampPpm - sign * loops_drift_ppm(LoopsFillStream);
+  slew_ppm = LoopsClampPpm - sign * loops_nominal_drift_ppm(LoopsFillStream);
   bound_us = LoopsOffsetSamples / (slew_ppm * 1.0e-6) * LoopsFrameNs / 1000.0;
   deadline_us = bound_us + LoopsTimestampSettleUs;
   clamped_us = 0.0;
