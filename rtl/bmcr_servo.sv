@@ -512,6 +512,13 @@ module bmcr_servo
   assign meas_commit = state_q == SeqCommit && !commit_stale_q && enable;
   assign meas_beyond = !locked_q && exceeds;
 
+  // a measurement overdue against the interval of the last update leaves the
+  // word to the integrator alone
+  logic [IntervalW-1:0] update_interval_q;
+  logic hold_integral;
+
+  assign hold_integral = !update && (enter_holdover || interval > update_interval_q);
+
   // An unlock keeps I when the output saturated, since the stronger
   // acquisition term saturates it the same way, or when the hand-over sum
   // lies beyond the limit, where no integrator keeps the word continuous.
@@ -586,33 +593,38 @@ module bmcr_servo
   // integrator, output and holdover
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      integral_q       <= '0;
-      output_q         <= '0;
-      saturated_high_q <= 1'b0;
-      saturated_low_q  <= 1'b0;
-      miss_count_q     <= '0;
-      holdover_q       <= 1'b0;
+      integral_q        <= '0;
+      output_q          <= '0;
+      saturated_high_q  <= 1'b0;
+      saturated_low_q   <= 1'b0;
+      miss_count_q      <= '0;
+      update_interval_q <= '0;
+      holdover_q        <= 1'b0;
     end else if (!enable) begin
-      integral_q       <= '0;
-      output_q         <= '0;
-      saturated_high_q <= 1'b0;
-      saturated_low_q  <= 1'b0;
-      miss_count_q     <= '0;
-      holdover_q       <= 1'b0;
+      integral_q        <= '0;
+      output_q          <= '0;
+      saturated_high_q  <= 1'b0;
+      saturated_low_q   <= 1'b0;
+      miss_count_q      <= '0;
+      update_interval_q <= '0;
+      holdover_q        <= 1'b0;
     end else if (state_q == SeqTickClampOutput && update) begin
       output_q         <= clamped;
       saturated_high_q <= exceeds && !negative;
       saturated_low_q  <= exceeds && negative;
     end else if (tick_write) begin
       if (update) begin
-        integral_q   <= lock_next != locked_q && !handover_keep ? clamped : keep_q;
-        miss_count_q <= '0;
-        holdover_q   <= 1'b0;
+        integral_q        <= lock_next != locked_q && !handover_keep ? clamped : keep_q;
+        miss_count_q      <= '0;
+        update_interval_q <= interval;
+        holdover_q        <= 1'b0;
       end else begin
         miss_count_q <= miss_next;
         if (enter_holdover) begin
           holdover_q <= 1'b1;
-          output_q   <= keep_q;
+        end
+        if (hold_integral) begin
+          output_q <= keep_q;
         end
       end
     end
@@ -651,7 +663,7 @@ module bmcr_servo
       realign_q    <= meas_commit && meas_beyond;
       freq_valid_q <= tick_write;
       if (tick_write) begin
-        freq_q <= enter_holdover ? keep_q : output_q;
+        freq_q <= hold_integral ? keep_q : output_q;
       end
     end
   end
@@ -698,7 +710,7 @@ module bmcr_servo
 
   a_hold_clamped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tick_write && enter_holdover |->
+      tick_write && hold_integral |->
       $signed(keep_q) <= $signed(limit_q) && $signed(keep_q) >= -$signed(limit_q));
 
   a_word_limited :
