@@ -917,6 +917,26 @@ module bmcr_rate_est
   };
 
 `ifndef SYNTHESIS
+  // The trim clamps compare one cycle and clamp the next, and theta is negated
+  // a cycle later still, so a FILL_LIMIT written in between bounds a trim by
+  // the largest limit of its last three cycles.
+  logic [HalfW-1:0] fill_limit_q[2];
+  logic [HalfW-1:0] trim_limit;
+
+  always_ff @(posedge clk_i) begin
+    fill_limit_q[0] <= fill_limit;
+    fill_limit_q[1] <= fill_limit_q[0];
+  end
+
+  always_comb begin
+    trim_limit = fill_limit;
+    for (int k = 0; k < 2; k++) begin
+      if (fill_limit_q[k] > trim_limit) begin
+        trim_limit = fill_limit_q[k];
+      end
+    end
+  end
+
   // verilog_format: off
   /* verilator lint_off SYNCASYNCNET */
   // product handshake
@@ -972,8 +992,8 @@ module bmcr_rate_est
   a_trim_clamped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_trim || write_theta |->
-      $signed(sum) <= $signed(WorkW'(fill_limit)) &&
-      $signed(sum) >= -$signed(WorkW'(fill_limit)));
+      $signed(sum) <= $signed(WorkW'(trim_limit)) &&
+      $signed(sum) >= -$signed(WorkW'(trim_limit)));
   /* verilator lint_on SYNCASYNCNET */
   // verilog_format: on
 `endif

@@ -694,13 +694,41 @@ module bmcr_servo
   assign phase_error_o = phase_error_q;
 
 `ifndef SYNTHESIS
+  // A limit written while a tick runs is taken by the clamps that follow, so
+  // each value is checked against the largest limit in force since its tick
+  // began, and the word against the bound of the value it carries.
+  logic [HalfW-1:0] tick_limit_q;
+  logic [HalfW-1:0] tick_limit;
+  logic [HalfW-1:0] output_limit_q;
+  logic [HalfW-1:0] word_limit_q;
+
+  assign tick_limit = idle || limit_q > tick_limit_q ? limit_q : tick_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_limit_q   <= '0;
+      output_limit_q <= '0;
+      word_limit_q   <= '0;
+    end else begin
+      tick_limit_q <= tick_limit;
+      if (state_q == SeqTickClampOutput && update) begin
+        output_limit_q <= limit_q;
+      end else if (tick_write && hold_integral) begin
+        output_limit_q <= tick_limit;
+      end
+      if (tick_write) begin
+        word_limit_q <= hold_integral ? tick_limit : output_limit_q;
+      end
+    end
+  end
+
   // verilog_format: off
   /* verilator lint_off SYNCASYNCNET */
   // integrator and output inside their clamps when written
   a_integral_clamped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tick_write && update |->
-      $signed(keep_q) <= $signed(limit_q) && $signed(keep_q) >= -$signed(limit_q) &&
+      $signed(keep_q) <= $signed(tick_limit) && $signed(keep_q) >= -$signed(tick_limit) &&
       $signed(clamped) <= $signed(limit_q) && $signed(clamped) >= -$signed(limit_q));
 
   a_output_clamped :
@@ -711,11 +739,11 @@ module bmcr_servo
   a_hold_clamped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tick_write && hold_integral |->
-      $signed(keep_q) <= $signed(limit_q) && $signed(keep_q) >= -$signed(limit_q));
+      $signed(keep_q) <= $signed(tick_limit) && $signed(keep_q) >= -$signed(tick_limit));
 
   a_word_limited :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      freq_valid_o |-> freq_o <= $signed($past(limit_q)) && freq_o >= -$signed($past(limit_q)));
+      freq_valid_o |-> freq_o <= $signed(word_limit_q) && freq_o >= -$signed(word_limit_q));
 
   // adder selects follow the state
   a_adder_sel_state :
