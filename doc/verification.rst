@@ -105,6 +105,8 @@ Tests
      - change of reference at run time, in place and with the ramp when look-ahead is short, with small rings and short latency. After the ramp, ``FILL`` of the restarted stream is read once it leaves zero at the stream's first measurement, at most 3 ms after the stream resumes, and must lie within 8 samples of the target
    * - ``ref_switch_200ppm``
      - change of reference from a talker at -100 ppm to a resampled stream whose talker runs at +100 ppm, committed at the moment that puts the first measurement of the new reference within ``LOCK_THRESHOLD``. The servo's runs are replayed from the ticks and measurements at its ports with both runs ended at ``ref_change_i``, and ``locked_o`` must rise within 20 cycles after the tick at which that good run reaches ``LOCK_COUNT``, never before. After lock every sample of the new reference leaves within +/-100 ns of its due time plus ``CODEC_LATENCY`` for 10 ms, and none is skipped or repeated
+   * - ``wclk_half_glitch``
+     - word-clock edges at 0, 256 and 512 bit clocks on a locked 2-channel reference, once after a wrap (the edge at 0 held low, so the count wraps there) and once after an edge. By the interface's period rule the edge at 256 cuts the period after the wrap and starts one after the edge, and the edge at 512 starts one in both cases. Every frame of the reference from one period before the edge at 0 to bit 1,536 must start at the rule's bit with the rule's length and play silence or the rule's index, and ``PORT_UNDERRUN`` and ``GROUP_MISSED`` stay clear, because the group is sent by bit 64
    * - ``glitch_period``
      - three resampled 16-channel streams with one-frame packets, so that every word-clock edge reports three measurements while the resampler keeps the multiplier busy, and 24 glitches of the word clock 3 to 26 bit clocks after an edge. Every product job must carry the frame operand of the period that its measurement carries, the U of every measurement (departure minus the overshoot time, due and ``CODEC_LATENCY``) must stay within 100 ns of the first, and ``RATIO`` of every stream, read every few microseconds, must stay within its spread over 3 ms before the glitches plus 5 ppm, where a product job that took the glitch's period moves it by hundreds of ppm. The fill loop is shifted out so that the ratio shows the timestamp loop alone
    * - ``ref_switch_records``
@@ -136,7 +138,7 @@ Tests
    * - ``lock_time_1ms``, ``lock_time_1ms_minus``
      - lock within 20 ms with 1 ms packets from a synthesizer 100 ppm off, both signs, at the reset acquisition gains, then every reference sample within +/-100 ns for 10 ms
    * - ``fill_offset``, ``fill_offset_minus``
-     - the network delay of a resampled stream's packets drops or rises by ten frames after its first measurement while the timestamps stay, with fill gains and trim limit written through ``FILL_SHIFTS`` and ``FILL_LIMIT``. After 80 ms ``FILL`` lies within +/-2 samples of the target, every ``FILL`` read equals the fill of the newest measurement record or of the one on its way, ``RATIO`` is at the talker's rate and no sample is played twice or skipped
+     - the network delay of a resampled stream's packets drops or rises by ten frames after its first measurement while the timestamps stay, with fill gains and trim limit written through ``FILL_SHIFTS`` and ``FILL_LIMIT``. The ratio clamp bounds the correction (the unit specification, Rate estimator), so the test waits until ``RATIO`` has stayed off its clamp for 2 ms, and fails if that has not happened by the bound of ten samples at 1,000 ppm less the talker's drift in the direction of the correction (217 ms and 200 ms) plus the 32 ms that the timestamp loop takes to settle. After another 32 ms, ``FILL`` must lie within +/-2 samples of the target over 10 ms, ``RATIO`` must be at the talker's rate and off its clamp, and no sample may be played twice or skipped. Every ``FILL`` read must show the held fill sample of the scheduler's status, every measurement record must carry a sample held in the three frame periods before its report, and the last commit of every packet must be followed by a new sample within two frame periods
    * - ``meas_count_plus1000``
      - a 48 kHz resampled stream at +1,000 ppm with two-frame packets, so its timestamps lie two groups apart. Over 48 ms, which holds at least one step of floor(x) over a timestamped index, from 6 ms after lock, every timestamp gives exactly one measurement at the rate estimator's ``rate_meas_i``, matched to its packet by the due time, with an overshoot in [0, 2) samples, and the steps of floor(x) over a timestamped index give overshoots of one sample or more
    * - ``freq_limit_max``, ``freq_limit_max_minus``
@@ -246,6 +248,8 @@ The top-level loop tests give these results with seed 1, each measured by ``make
      - first measurement of the new reference 3.6 ns early, lock 22 ticks after the change of reference, at the tick at which the good run from the change reaches ``LOCK_COUNT``, and a worst departure of 4.5 ns over the 10 ms after lock
    * - ``glitch_period``
      - all 1,323 product jobs over the glitches carry their measurement's period, U of every measurement within 4.0 ns, ``RATIO`` within 2.6 ppm of its mean before the glitches against bounds of 6.9 ppm
+   * - ``wclk_half_glitch``
+     - after a wrap the edge at 256 cuts the period, its frame plays silence and the grid is kept (the frame at bit 1,536 leaves 1.9 ns early). After an edge the edges at 256 and 512 both start a period, so the reference plays every later index one frame early (20,834 ns), as the rule gives. What the servo does after that is not checked
    * - ``ref_switch_records``
      - no measurement of either stream in its old role after the write, 205 reference measurements of the new reference and 128 rate measurements of the old one within 5 ms
 

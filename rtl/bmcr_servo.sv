@@ -34,7 +34,6 @@ module bmcr_servo
   localparam int unsigned IntervalW = 3;
 
   localparam logic [HalfW-1:0] LimitMax = {1'b0, {(HalfW - 1) {1'b1}}};
-  localparam logic [HalfW-1:0] ErrorMin = {1'b1, {(HalfW - 1) {1'b0}}};
 
   typedef enum logic [3:0] {
     SeqIdle,
@@ -93,11 +92,24 @@ module bmcr_servo
 
   assign arrive_low = {1'b0, ref_meas_i.departure[HalfW-1:0]} - {1'b0, ref_meas_i.due[HalfW-1:0]};
 
+  // half a frame of the edge that the measurement belongs to
+  logic [1:0] frame_shift;
+  logic [PeriodW-1:0] half_frame_q;
+
+  always_comb begin
+    unique case (stream_ctl_i[global_ctl_i.ref_select].rate)
+      Rate96k:  frame_shift = 2'd2;
+      Rate192k: frame_shift = 2'd3;
+      default:  frame_shift = 2'd1;
+    endcase
+  end
+
   always_ff @(posedge clk_i) begin
     if (ref_meas_valid_i) begin
       meas_low_q    <= arrive_low[HalfW-1:0];
       meas_borrow_q <= arrive_low[HalfW];
       meas_high_q   <= ref_meas_i.departure[TimeW-1:HalfW] - ref_meas_i.due[TimeW-1:HalfW];
+      half_frame_q  <= ref_meas_i.period >> frame_shift;
     end
   end
 
@@ -326,25 +338,10 @@ module bmcr_servo
     end
   end
 
-  // half a frame of the reference
-  logic [PeriodW-1:0] half_frame;
-  logic [1:0] frame_shift;
-
-  always_comb begin
-    unique case (stream_ctl_i[global_ctl_i.ref_select].rate)
-      Rate96k:  frame_shift = 2'd2;
-      Rate192k: frame_shift = 2'd3;
-      default:  frame_shift = 2'd1;
-    endcase
-  end
-
-  assign half_frame = period_i >> frame_shift;
-
-  // value outside [-bound, bound], with the ones' complement as magnitude
+  // value outside [-bound, bound]
   logic signed [WorkW-1:0] compared;
   logic [HalfW-1:0] bound;
   logic negative;
-  logic [WorkW-1:0] magnitude;
   logic exceeds;
   logic [HalfW-1:0] clamped;
 
@@ -367,14 +364,11 @@ module bmcr_servo
   end
 
   assign compared = compare_error_q ? WorkW'(fresh_error_q) : work_q;
-  assign bound = ({HalfW{bound_sel_q.half_frame}} & half_frame) |
+  assign bound = ({HalfW{bound_sel_q.half_frame}} & half_frame_q) |
       ({HalfW{bound_sel_q.lock}} & loop_ctl_i.lock_threshold) |
       ({HalfW{bound_sel_q.unlock}} & loop_ctl_i.unlock_threshold) |
       ({HalfW{bound_sel_q.limit}} & limit_q);
 
-  assign negative = compared[WorkW-1];
-  assign magnitude = compared ^ {WorkW{negative}};
-  assign exceeds = magnitude > WorkW'(bound) || (negative && magnitude == WorkW'(bound));
   assign clamped = exceeds ? (negative ? limit_low : limit_q) : work_q[HalfW-1:0];
 
   // adder
@@ -434,33 +428,29 @@ module bmcr_servo
       (adder_sel_q.latency_high && chain_q) || adder_sel_q.clamp_output;
 
   assign subtract = subtract_q;
-  // carry select at the middle: the upper half is summed for both carries, so
-  // the ripple through the operand selects fits the cycle
-  localparam int unsigned LowerW = WorkW / 2;
-  localparam int unsigned UpperW = WorkW - LowerW;
 
-  logic [ WorkW-1:0] addend;
-  logic [  LowerW:0] sum_lower;
-  logic [UpperW-1:0] sum_upper_zero;
-  logic [UpperW-1:0] sum_upper_one;
-
-  assign addend = operand_y ^ {WorkW{subtract}};
-  assign sum_lower = {1'b0, operand_x[LowerW-1:0]} + {1'b0, addend[LowerW-1:0]} +
-      (LowerW + 1)'(carry_in);
-  assign sum_upper_zero = operand_x[WorkW-1:LowerW] + addend[WorkW-1:LowerW];
-  assign sum_upper_one = operand_x[WorkW-1:LowerW] + addend[WorkW-1:LowerW] + 1'b1;
-  assign sum = {sum_lower[LowerW] ? sum_upper_one : sum_upper_zero, sum_lower[LowerW-1:0]};
-  assign chain_carry = sum[HalfW] ^ operand_x[HalfW] ^ operand_y[HalfW] ^ subtract;
-
-  // E saturated from the high half in work and the low half in keep
+  // adder, comparator and E saturation
   logic [HalfW-1:0] error_sat;
 
-  always_comb begin
-    error_sat = keep_q;
-    if (work_q[HalfW-1:0] != {HalfW{keep_q[HalfW-1]}}) begin
-      error_sat = work_q[HalfW-1] ? ErrorMin : LimitMax;
-    end
-  end
+  bmcr_loop_alu #(
+      .WorkW     (WorkW),
+      .HalfW     (HalfW),
+      .ErrorHighW(HalfW)
+  ) u_alu (
+      .operand_x_i  (operand_x),
+      .operand_y_i  (operand_y),
+      .subtract_i   (subtract),
+      .carry_i      (carry_in),
+      .sum_o        (sum),
+      .chain_carry_o(chain_carry),
+      .compare_i    (compared),
+      .bound_i      (bound),
+      .negative_o   (negative),
+      .exceeds_o    (exceeds),
+      .error_high_i (work_q[HalfW-1:0]),
+      .error_low_i  (keep_q),
+      .error_o      (error_sat)
+  );
 
   always_ff @(posedge clk_i) begin
     unique case (state_q)
@@ -489,31 +479,23 @@ module bmcr_servo
     end
   end
 
-  // lock counting over ticks; one count serves both kinds, since a good error
-  // clears the bad count and a bad one the good count, and a tick without a
-  // measurement extends the current run
-  logic [CountW-1:0] good_count;
-  logic [CountW-1:0] bad_count;
+  // lock counting over ticks; a tick without a measurement extends the
+  // current run
   logic [CountW-1:0] count_next;
   logic lock_next;
 
-  assign good_count = count_bad_q ? '0 : count_q;
-  assign bad_count  = count_bad_q ? count_q : '0;
-
-  always_comb begin
-    count_next = '0;
-    if (good_q) begin
-      count_next = good_count + CountW'(good_count != '1);
-    end else if (bad_q) begin
-      count_next = bad_count + CountW'(bad_count != '1);
-    end
-    lock_next = locked_q;
-    if (!locked_q && good_q && count_next >= loop_ctl_i.lock_count) begin
-      lock_next = 1'b1;
-    end else if (locked_q && bad_q && count_next >= loop_ctl_i.lock_count) begin
-      lock_next = 1'b0;
-    end
-  end
+  bmcr_lock_runs #(
+      .CountW(CountW)
+  ) u_lock_runs (
+      .count_i     (count_q),
+      .count_bad_i (count_bad_q),
+      .locked_i    (locked_q),
+      .good_i      (good_q),
+      .bad_i       (bad_q),
+      .lock_count_i(loop_ctl_i.lock_count),
+      .count_o     (count_next),
+      .locked_o    (lock_next)
+  );
 
   // tick write
   logic tick_write;
@@ -529,6 +511,20 @@ module bmcr_servo
   assign enter_holdover = !update && !holdover_q && miss_next >= loop_ctl_i.holdover_ticks;
   assign meas_commit = state_q == SeqCommit && !commit_stale_q && enable;
   assign meas_beyond = !locked_q && exceeds;
+
+  // a measurement overdue against the interval of the last update leaves the
+  // word to the integrator alone
+  logic [IntervalW-1:0] update_interval_q;
+  logic hold_integral;
+
+  assign hold_integral = !update && (enter_holdover || interval > update_interval_q);
+
+  // An unlock keeps I when the output saturated, since the stronger
+  // acquisition term saturates it the same way, or when the hand-over sum
+  // lies beyond the limit, where no integrator keeps the word continuous.
+  logic handover_keep;
+
+  assign handover_keep = locked_q && (saturated_high_q || saturated_low_q || exceeds);
 
   // reference changes that meet a tick wait for its end
   logic change_now;
@@ -597,33 +593,38 @@ module bmcr_servo
   // integrator, output and holdover
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      integral_q       <= '0;
-      output_q         <= '0;
-      saturated_high_q <= 1'b0;
-      saturated_low_q  <= 1'b0;
-      miss_count_q     <= '0;
-      holdover_q       <= 1'b0;
+      integral_q        <= '0;
+      output_q          <= '0;
+      saturated_high_q  <= 1'b0;
+      saturated_low_q   <= 1'b0;
+      miss_count_q      <= '0;
+      update_interval_q <= '0;
+      holdover_q        <= 1'b0;
     end else if (!enable) begin
-      integral_q       <= '0;
-      output_q         <= '0;
-      saturated_high_q <= 1'b0;
-      saturated_low_q  <= 1'b0;
-      miss_count_q     <= '0;
-      holdover_q       <= 1'b0;
+      integral_q        <= '0;
+      output_q          <= '0;
+      saturated_high_q  <= 1'b0;
+      saturated_low_q   <= 1'b0;
+      miss_count_q      <= '0;
+      update_interval_q <= '0;
+      holdover_q        <= 1'b0;
     end else if (state_q == SeqTickClampOutput && update) begin
       output_q         <= clamped;
       saturated_high_q <= exceeds && !negative;
       saturated_low_q  <= exceeds && negative;
     end else if (tick_write) begin
       if (update) begin
-        integral_q   <= lock_next != locked_q ? clamped : keep_q;
-        miss_count_q <= '0;
-        holdover_q   <= 1'b0;
+        integral_q        <= lock_next != locked_q && !handover_keep ? clamped : keep_q;
+        miss_count_q      <= '0;
+        update_interval_q <= interval;
+        holdover_q        <= 1'b0;
       end else begin
         miss_count_q <= miss_next;
         if (enter_holdover) begin
           holdover_q <= 1'b1;
-          output_q   <= keep_q;
+        end
+        if (hold_integral) begin
+          output_q <= keep_q;
         end
       end
     end
@@ -662,19 +663,20 @@ module bmcr_servo
       realign_q    <= meas_commit && meas_beyond;
       freq_valid_q <= tick_write;
       if (tick_write) begin
-        freq_q <= enter_holdover ? keep_q : output_q;
+        freq_q <= hold_integral ? keep_q : output_q;
       end
     end
   end
 
-  // fields that belong to the rate estimator
+  // fields that belong to the rate estimator, and the time base's period,
+  // since each measurement brings its own
   logic unused_inputs;
 
   assign unused_inputs = ^{
     ref_meas_i.stream,
     ref_meas_i.overshoot,
     ref_meas_i.fill,
-    ref_meas_i.period,
+    period_i,
     loop_ctl_i.rate_kp_shift,
     loop_ctl_i.rate_ki_shift,
     loop_ctl_i.fill_kp_shift,
@@ -692,13 +694,41 @@ module bmcr_servo
   assign phase_error_o = phase_error_q;
 
 `ifndef SYNTHESIS
+  // A limit written while a tick runs is taken by the clamps that follow, so
+  // each value is checked against the largest limit in force since its tick
+  // began, and the word against the bound of the value it carries.
+  logic [HalfW-1:0] tick_limit_q;
+  logic [HalfW-1:0] tick_limit;
+  logic [HalfW-1:0] output_limit_q;
+  logic [HalfW-1:0] word_limit_q;
+
+  assign tick_limit = idle || limit_q > tick_limit_q ? limit_q : tick_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_limit_q   <= '0;
+      output_limit_q <= '0;
+      word_limit_q   <= '0;
+    end else begin
+      tick_limit_q <= tick_limit;
+      if (state_q == SeqTickClampOutput && update) begin
+        output_limit_q <= limit_q;
+      end else if (tick_write && hold_integral) begin
+        output_limit_q <= tick_limit;
+      end
+      if (tick_write) begin
+        word_limit_q <= hold_integral ? tick_limit : output_limit_q;
+      end
+    end
+  end
+
   // verilog_format: off
   /* verilator lint_off SYNCASYNCNET */
   // integrator and output inside their clamps when written
   a_integral_clamped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tick_write && update |->
-      $signed(keep_q) <= $signed(limit_q) && $signed(keep_q) >= -$signed(limit_q) &&
+      $signed(keep_q) <= $signed(tick_limit) && $signed(keep_q) >= -$signed(tick_limit) &&
       $signed(clamped) <= $signed(limit_q) && $signed(clamped) >= -$signed(limit_q));
 
   a_output_clamped :
@@ -708,12 +738,12 @@ module bmcr_servo
 
   a_hold_clamped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tick_write && enter_holdover |->
-      $signed(keep_q) <= $signed(limit_q) && $signed(keep_q) >= -$signed(limit_q));
+      tick_write && hold_integral |->
+      $signed(keep_q) <= $signed(tick_limit) && $signed(keep_q) >= -$signed(tick_limit));
 
   a_word_limited :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      freq_valid_o |-> freq_o <= $signed($past(limit_q)) && freq_o >= -$signed($past(limit_q)));
+      freq_valid_o |-> freq_o <= $signed(word_limit_q) && freq_o >= -$signed(word_limit_q));
 
   // adder selects follow the state
   a_adder_sel_state :
