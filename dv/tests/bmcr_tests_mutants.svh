@@ -1147,6 +1147,157 @@ task automatic test_negative_start_in_gap();
   note($sformatf("negative_start_in_gap: %0d audible frames, %0d pairs at -1", audible, repeats));
 endtask
 
+// missed_group_frames: the scheduler's ports of a codec port, with each missed report of a group
+// whose start entry is in and of which at least two frames are still to come. From the cycle
+// after the report, at most one frame of that group's entries may still be pushed, since only
+// the frame in production can finish, and the next group start pushed must carry the tag after
+// it (the unit specification, Scheduler, Groups).
+bit mutants_missed_watch;
+bit mutants_group_open[NumStreams];
+logic [TagW-1:0] mutants_group_tag[NumStreams];
+int unsigned mutants_group_pushed[NumStreams];
+bit mutants_missed_open[NumStreams];
+logic [TagW-1:0] mutants_missed_tag[NumStreams];
+int unsigned mutants_missed_left[NumStreams];
+int unsigned mutants_missed_after[NumStreams];
+int unsigned mutants_missed_cases[NumStreams];
+int unsigned mutants_missed_worst[NumStreams];
+int unsigned mutants_missed_fewest_left[NumStreams];
+
+function automatic void mutants_missed_close(int unsigned p, bit started, logic [TagW-1:0] tag);
+  int unsigned channels;
+  channels = stream_cfg[p].channels;
+  mutants_missed_open[p] = 1'b0;
+  if (mutants_missed_after[p] > mutants_missed_worst[p])
+    mutants_missed_worst[p] = mutants_missed_after[p];
+  check(mutants_missed_after[p] <= channels, $sformatf(
+        "missed_group_frames: port %0d pushed %0d entries of group %0d after its missed report, %0d of them still to come then, more than the %0d of one frame",
+        p,
+        mutants_missed_after[p],
+        mutants_missed_tag[p],
+        mutants_missed_left[p],
+        channels
+        ));
+  check(started, $sformatf("missed_group_frames: port %0d started no group after missing group %0d",
+                           p, mutants_missed_tag[p]));
+  if (started)
+    check(tag == TagW'(mutants_missed_tag[p] + 1'b1), $sformatf(
+          "missed_group_frames: port %0d started group %0d after missing group %0d",
+          p,
+          tag,
+          mutants_missed_tag[p]
+          ));
+endfunction
+
+`ifndef BMCR_NETLIST
+always @(posedge clk) begin
+  bmcr_fifo_entry_t entry;
+  bmcr_group_report_t report;
+  int unsigned channels;
+  int unsigned entries;
+  if (rst_n === 1'b1 && mutants_missed_watch) begin
+    for (int unsigned p = 0; p < NumStreams; p++) begin
+      channels = stream_cfg[p].channels;
+      entries  = frames_per_group(stream_cfg[p].rate) * channels;
+
+      // entries pushed in this cycle
+      if (dut.u_sched.push_o[p] === 1'b1) begin
+        entry = dut.u_sched.entry_o[p];
+        if (entry.group_start) begin
+          if (mutants_missed_open[p]) mutants_missed_close(p, 1'b1, entry.tag);
+          mutants_group_open[p] = 1'b1;
+          mutants_group_tag[p] = entry.tag;
+          mutants_group_pushed[p] = 1;
+        end else begin
+          if (mutants_missed_open[p] && entry.tag == mutants_missed_tag[p])
+            mutants_missed_after[p]++;
+          if (mutants_group_open[p] && entry.tag == mutants_group_tag[p])
+            mutants_group_pushed[p]++;
+        end
+        if (mutants_group_pushed[p] >= entries) mutants_group_open[p] = 1'b0;
+      end
+
+      // a missed report of the group in production, with two frames or more to come
+      report = dut.u_sched.report_i[p];
+      if (dut.u_sched.report_valid_i[p] === 1'b1 && report.missed === 1'b1 &&
+          !mutants_missed_open[p] && mutants_group_open[p] && report.tag == mutants_group_tag[p] &&
+          mutants_group_pushed[p] + 2 * channels <= entries) begin
+        mutants_missed_open[p] = 1'b1;
+        mutants_missed_tag[p] = report.tag;
+        mutants_missed_after[p] = 0;
+        mutants_missed_left[p] = entries - mutants_group_pushed[p];
+        if (mutants_missed_cases[p] == 0 || mutants_missed_left[p] < mutants_missed_fewest_left[p])
+          mutants_missed_fewest_left[p] = mutants_missed_left[p];
+        mutants_missed_cases[p]++;
+      end
+    end
+  end
+end
+`endif
+
+task automatic test_missed_group_frames();
+  logic [LocalTimeW-1:0] regular_edge;
+  logic [LocalTimeW-1:0] moved_edge;
+  logic [31:0] data;
+  realtime deadline;
+  bit playing;
+  int shifts[3] = '{-252, -244, -236};
+`ifdef BMCR_NETLIST
+  check(1'b0, "missed_group_frames: the scheduler's ports are not in a netlist");
+  return;
+`endif
+  watchdog_cycles = 64'd8_000_000;
+  stream_cfg[0]   = stream_on(4, Rate192k, 0, 256, 48, 24, 250_000);
+  talker_cfg[0]   = talker_default(PayloadCode, 24, 32'(rng.next()));
+  for (int unsigned s = 0; s < NumStreams; s++) port_mode[s] = s == 0 ? PortUnchecked : PortSilent;
+  bringup(0);
+  start_talkers(1'b0);
+
+  // the reference plays before its periods are cut
+  playing  = 1'b0;
+  deadline = $realtime + 10_000.0 * 1000.0 * SimPerLocalNs;
+  while (!playing && $realtime < deadline) begin
+    apb_read(stream_reg(0, RegState), data);
+    playing = data[2:0] == 3'(StPlaying);
+    if (!playing) wait_us(50.0);
+  end
+  check(playing, "missed_group_frames: stream 0 does not play within 10 ms");
+  wait_us(200.0);
+
+  // each edge comes a little over half a period after the one before, so the group of the
+  // new period has two or three of its four frames still to come
+  foreach (mutants_missed_cases[p]) begin
+    mutants_missed_cases[p] = 0;
+    mutants_missed_worst[p] = 0;
+    mutants_missed_open[p]  = 1'b0;
+    mutants_group_open[p]   = 1'b0;
+  end
+  clear_events();
+  mutants_missed_watch = 1'b1;
+  foreach (shifts[k]) begin
+    review_move_edge(shifts[k], 1'b0, 4'b1111, regular_edge, moved_edge);
+    wait_us(300.0);
+  end
+  mutants_missed_watch = 1'b0;
+  for (int unsigned p = 0; p < NumStreams; p++)
+    if (mutants_missed_open[p]) mutants_missed_close(p, 1'b0, '0);
+
+  apb_read(stream_reg(0, RegEvents), data);
+  check(data[EvGroupMissed], $sformatf(
+        "missed_group_frames: EVENTS 0x%03h after the cut periods, expected GROUP_MISSED", data));
+  check(mutants_missed_cases[0] >= shifts.size(), $sformatf(
+        "missed_group_frames: %0d missed reports of a group with two frames to come, %0d expected",
+        mutants_missed_cases[0], shifts.size()));
+  for (int unsigned p = 1; p < NumStreams; p++)
+    check(mutants_missed_cases[p] == 0, $sformatf(
+          "missed_group_frames: port %0d, which is disabled, missed %0d groups", p,
+          mutants_missed_cases[p]));
+  note($sformatf(
+       "missed_group_frames: %0d missed reports with %0d or more entries of the group to come, at most %0d pushed after a report",
+       mutants_missed_cases[0], mutants_missed_fewest_left[0], mutants_missed_worst[0]));
+  stop_talkers();
+endtask
+
 task automatic tests_mutants_run(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1162,6 +1313,7 @@ task automatic tests_mutants_run(input string name, output bit found);
     "missed_group_record": test_missed_group_record();
     "negative_realign": test_negative_realign();
     "negative_start_in_gap": test_negative_start_in_gap();
+    "missed_group_frames": test_missed_group_frames();
     default: found = 1'b0;
   endcase
 endtask
