@@ -1189,6 +1189,36 @@ function automatic void mutants_missed_close(int unsigned p, bit started, logic 
           ));
 endfunction
 
+// Every report of a port carries its expected tag, which is zero after reset and moves on by
+// one at each period start that the port reports (the unit specification, Codec port and framer).
+bit mutants_report_watch;
+bit mutants_report_seen[NumStreams];
+logic [TagW-1:0] mutants_report_tag[NumStreams];
+int unsigned mutants_report_count[NumStreams];
+
+`ifndef BMCR_NETLIST
+always @(posedge clk) begin
+  bmcr_group_report_t report;
+  if (rst_n === 1'b1 && mutants_report_watch) begin
+    for (int unsigned p = 0; p < NumStreams; p++) begin
+      if (dut.u_sched.report_valid_i[p] !== 1'b1) continue;
+      report = dut.u_sched.report_i[p];
+      if (!mutants_report_seen[p])
+        check(report.tag == '0, $sformatf(
+              "missed_group_frames: the first report of port %0d after reset carries tag %0d, not 0",
+              p, report.tag));
+      else
+        check(report.tag == TagW'(mutants_report_tag[p] + 1'b1), $sformatf(
+              "missed_group_frames: port %0d reports tag %0d after tag %0d", p, report.tag,
+              mutants_report_tag[p]));
+      mutants_report_seen[p] = 1'b1;
+      mutants_report_tag[p] = report.tag;
+      mutants_report_count[p]++;
+    end
+  end
+end
+`endif
+
 `ifndef BMCR_NETLIST
 always @(posedge clk) begin
   bmcr_fifo_entry_t entry;
@@ -1250,6 +1280,11 @@ task automatic test_missed_group_frames();
   stream_cfg[0]   = stream_on(4, Rate192k, 0, 256, 48, 24, 250_000);
   talker_cfg[0]   = talker_default(PayloadCode, 24, 32'(rng.next()));
   for (int unsigned s = 0; s < NumStreams; s++) port_mode[s] = s == 0 ? PortUnchecked : PortSilent;
+  foreach (mutants_report_seen[p]) begin
+    mutants_report_seen[p]  = 1'b0;
+    mutants_report_count[p] = 0;
+  end
+  mutants_report_watch = 1'b1;
   bringup(0);
   start_talkers(1'b0);
 
@@ -1282,6 +1317,14 @@ task automatic test_missed_group_frames();
   for (int unsigned p = 0; p < NumStreams; p++)
     if (mutants_missed_open[p]) mutants_missed_close(p, 1'b0, '0);
 
+  mutants_report_watch = 1'b0;
+  check(mutants_report_count[0] > 50, $sformatf(
+        "missed_group_frames: %0d reports of port 0 seen", mutants_report_count[0]));
+  for (int unsigned p = 1; p < NumStreams; p++)
+    check(mutants_report_count[p] == 0, $sformatf(
+          "missed_group_frames: port %0d, which is disabled, sent %0d reports", p,
+          mutants_report_count[p]));
+
   apb_read(stream_reg(0, RegEvents), data);
   check(data[EvGroupMissed], $sformatf(
         "missed_group_frames: EVENTS 0x%03h after the cut periods, expected GROUP_MISSED", data));
@@ -1293,8 +1336,9 @@ task automatic test_missed_group_frames();
           "missed_group_frames: port %0d, which is disabled, missed %0d groups", p,
           mutants_missed_cases[p]));
   note($sformatf(
-       "missed_group_frames: %0d missed reports with %0d or more entries of the group to come, at most %0d pushed after a report",
-       mutants_missed_cases[0], mutants_missed_fewest_left[0], mutants_missed_worst[0]));
+       "missed_group_frames: %0d missed reports with %0d or more entries of the group to come, at most %0d pushed after a report, %0d reports of port 0 in tag order from 0",
+       mutants_missed_cases[0], mutants_missed_fewest_left[0], mutants_missed_worst[0],
+       mutants_report_count[0]));
   stop_talkers();
 endtask
 
