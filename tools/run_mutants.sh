@@ -3,10 +3,15 @@
 # usage: tools/run_mutants.sh [--build-only|--prove] BUILD_DIR [ci|all|ID...]
 # A row is killed when its test fails, the testbench watchdog included. A build error, a
 # wall-clock time-out, a simulator crash or a test that fails without the mutant is no kill.
-# The exit status is non-zero when a row marked as in CI is not killed (or, with --build-only,
-# does not build). --prove runs an equivalence check of each row's module against the same
-# module without the mutant and exits non-zero unless every row is proved equivalent. A row
-# whose note holds valid= or after= rules is proved from reset on a miter (dv/mutants/miter.py).
+# A row that the table marks as equivalent also has its proof run (an equivalence check of its
+# module against the same module without the mutant), and it counts as proved only when the
+# proof passes. The exit status is non-zero when a row marked as in CI is neither killed, proved
+# nor waived (or, with --build-only, does not build), or when a row marked as equivalent is
+# killed. --prove runs only the proofs, of every selected row, and exits non-zero unless every
+# one passes. A row whose note holds valid= or after= rules is proved from reset on a miter
+# (dv/mutants/miter.py), one whose note names blacklist= nets by Yosys's equivalence passes with
+# every other net matched by name, and any other by eqy, with the nets that the note names as
+# unmatched= left to the partitions that read them.
 set -u
 build_only=0
 prove=0
@@ -25,6 +30,8 @@ table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 jobs=${JOBS:-$(nproc)}
 export SEED=${SEED:-1}
 export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-900}
+export MUTANT_PROOF_TIMEOUT=${MUTANT_PROOF_TIMEOUT:-3600}
+export PROOF_JOBS=${PROOF_JOBS:-2}
 root=$(pwd)
 
 for tool in poppy python3 timeout; do
@@ -200,58 +207,89 @@ run_row() {
 export -f run_test apply_row run_row
 export BUILD_ONLY=$build_only build
 
-# equivalence of each row's module, without the mutant as gold and with it as gate
-if [ "$prove" = 1 ]; then
-  for tool in eqy sby; do
-    if ! command -v "$tool" > /dev/null; then
-      echo "run_mutants: $tool not found" >&2
-      exit 1
+# prove_row ID FILE LINE OLD NEW TEST CI KEPT NOTE: the equivalence of the row's module, without
+# the mutant as gold and with it as gate. Prints one line that starts with proved or not-proved.
+prove_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 note=$9
+  local dir="$build/prove/$id" applied module rules unmatched blacklist left rc reason tree side start=$SECONDS
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -al "$build/tree" "$dir/gate"
+  if ! applied=$(apply_row "$id" "$file" "$line" "$old" "$new" "$dir/gate"); then
+    echo "not-proved $applied"
+    return
+  fi
+  module=$(basename "$file" .sv)
+
+  # rules valid=DATA:VALID and after=DATA:PULSE in the note ask for a miter of the module with
+  # and without the mutant, proved from reset by sby, instead of eqy, which knows no reset state
+  rules=$(grep -oE '(valid|after)=[A-Za-z0-9_:,]+' <<< "$note" | tr '\n' ' ')
+  if [ -n "$rules" ]; then
+    # shellcheck disable=SC2086
+    if ! python3 "$root/dv/mutants/miter.py" --gold "$build/tree" --gate "$dir/gate" \
+      --file "$file" --out "$dir/miter" $rules > "$dir/miter.log" 2>&1; then
+      echo "not-proved $module, no miter ($(tail -n 1 "$dir/miter.log" | cut -c1-160))"
+      return
     fi
+    (cd "$dir/miter" && timeout "$MUTANT_PROOF_TIMEOUT" sby -f miter.sby > sby.log 2>&1)
+    rc=$?
+    if [ $rc -eq 0 ] && grep -q 'DONE (PASS' "$dir/miter/sby.log"; then
+      echo "proved $module from reset under $rules in $((SECONDS - start)) s ($applied)"
+    else
+      reason=$(grep -m 1 -E "failed assertion|ERROR|DONE \((FAIL|UNKNOWN|TIMEOUT)" "$dir/miter/sby.log" |
+        cut -c1-160)
+      echo "not-proved $module from reset, exit $rc after $((SECONDS - start)) s ${reason}"
+    fi
+    return
+  fi
+
+  for side in gold gate; do
+    tree="$build/tree"
+    [ "$side" = gate ] && tree="$dir/gate"
+    sed "s#^#$tree/#" "$build/tree/rtl/bmcr.f" > "$dir/$side.f"
   done
-  mkdir -p "$build/prove"
-  failed=0
-  while IFS=$'\t' read -r id file line old new test ci kept note; do
-    dir="$build/prove/$id"
-    rm -rf "$dir"
-    mkdir -p "$dir"
-    cp -al "$build/tree" "$dir/gate"
-    if ! applied=$(apply_row "$id" "$file" "$line" "$old" "$new" "$dir/gate"); then
-      echo "$id gone: $applied"
-      failed=$((failed + 1))
-      continue
-    fi
-    module=$(basename "$file" .sv)
 
-    # rules valid=DATA:VALID and after=DATA:PULSE in the note ask for a miter of the module with
-    # and without the mutant, proved from reset by sby, instead of eqy, which knows no reset state
-    rules=$(grep -oE '(valid|after)=[A-Za-z0-9_:,]+' <<< "$note" | tr '\n' ' ')
-    if [ -n "$rules" ]; then
-      # shellcheck disable=SC2086
-      if ! python3 "$root/dv/mutants/miter.py" --gold "$build/tree" --gate "$dir/gate" \
-        --file "$file" --out "$dir/miter" $rules > "$dir/miter.log" 2>&1; then
-        echo "$id not proved: $module, no miter ($(tail -n 1 "$dir/miter.log" | cut -c1-160))"
-        failed=$((failed + 1))
-        continue
-      fi
-      (cd "$dir/miter" && timeout "$MUTANT_TIMEOUT" sby -f miter.sby > sby.log 2>&1)
-      rc=$?
-      if [ $rc -eq 0 ] && grep -q 'DONE (PASS' "$dir/miter/sby.log"; then
-        echo "$id equivalent: $module from reset under $rules($applied)"
-      else
-        reason=$(grep -m 1 -E "failed assertion|ERROR|DONE \((FAIL|UNKNOWN|TIMEOUT)" "$dir/miter/sby.log" |
-          cut -c1-160)
-        echo "$id not proved: $module from reset, exit $rc ${reason}"
-        failed=$((failed + 1))
-      fi
-      continue
+  # nets named in the note as blacklist=NAME,NAME differ by design of the mutant in states that
+  # never reach a register or output, so Yosys matches every other net of the two copies by
+  # name and proves each match from the matches at the registers and inputs that feed it
+  blacklist=$(grep -o 'blacklist=[A-Za-z0-9_,]*' <<< "$note" | cut -d= -f2 | tr ',' '\n')
+  if [ -n "$blacklist" ]; then
+    # blacklist=none matches every net
+    grep -vx none <<< "$blacklist" > "$dir/blacklist.txt"
+    cat > "$dir/equiv.ys" <<EOT
+read_slang -D SYNTHESIS --top $module -f $dir/gold.f
+prep -top $module
+memory_map
+rename $module gold
+design -stash gold
+read_slang -D SYNTHESIS --top $module -f $dir/gate.f
+prep -top $module
+memory_map
+rename $module gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+async2sync
+equiv_make -blacklist $dir/blacklist.txt gold gate equiv
+hierarchy -top equiv
+opt_clean
+equiv_simple -seq 2
+equiv_induct -seq 2
+equiv_status -assert
+EOT
+    (cd "$dir" && TMPDIR=/tmp timeout "$MUTANT_PROOF_TIMEOUT" yosys -q -l equiv.log equiv.ys > /dev/null 2>&1)
+    rc=$?
+    if [ $rc -eq 0 ] && grep -q "Equivalence successfully proven" "$dir/equiv.log"; then
+      left=$(tr '\n' ' ' < "$dir/blacklist.txt")
+      echo "proved $module by matching every net${left:+ but $left}in $((SECONDS - start)) s ($(grep -m 1 -o 'Found [0-9]* \$equiv cells' "$dir/equiv.log"), $applied)"
+    else
+      reason=$(grep -m 1 -E "Unproven|ERROR" "$dir/equiv.log" | sed 's/^ *//' | cut -c1-160)
+      echo "not-proved $module by matching, exit $rc after $((SECONDS - start)) s ${reason}"
     fi
+    return
+  fi
 
-    for side in gold gate; do
-      tree="$build/tree"
-      [ "$side" = gate ] && tree="$dir/gate"
-      sed "s#^#$tree/#" "$build/tree/rtl/bmcr.f" > "$dir/$side.f"
-    done
-    cat > "$dir/$id.eqy" <<EOT
+  cat > "$dir/$id.eqy" <<EOT
 [gold]
 read_slang -D SYNTHESIS --top $module -f $dir/gold.f
 prep -top $module
@@ -263,29 +301,65 @@ prep -top $module
 memory_map
 
 EOT
-    # nets named in the note as unmatched=NAME,NAME differ inside the module by design of the
-    # mutant, so they are left to the partitions of their readers
-    unmatched=$(grep -o 'unmatched=[A-Za-z0-9_*,]*' <<< "$note" | cut -d= -f2 | tr ',' ' ')
-    if [ -n "$unmatched" ]; then
-      echo "[match *]" >> "$dir/$id.eqy"
-      for net in $unmatched; do
-        printf 'gold-nomatch %s\ngate-nomatch %s\n' "$net" "$net" >> "$dir/$id.eqy"
-      done
-      echo >> "$dir/$id.eqy"
+  # nets named in the note as unmatched=NAME,NAME differ inside the module by design of the
+  # mutant, so they are left to the partitions of their readers
+  unmatched=$(grep -o 'unmatched=[A-Za-z0-9_*,]*' <<< "$note" | cut -d= -f2 | tr ',' ' ')
+  if [ -n "$unmatched" ]; then
+    echo "[match *]" >> "$dir/$id.eqy"
+    for net in $unmatched; do
+      printf 'gold-nomatch %s\ngate-nomatch %s\n' "$net" "$net" >> "$dir/$id.eqy"
+    done
+    echo >> "$dir/$id.eqy"
+  fi
+  printf '[strategy sat]\nuse sat\ndepth 5\n' >> "$dir/$id.eqy"
+  (cd "$dir" && timeout "$MUTANT_PROOF_TIMEOUT" eqy -f -j "$PROOF_JOBS" "$id.eqy" > eqy.log 2>&1)
+  rc=$?
+  if [ $rc -eq 0 ] && grep -q "DONE (PASS" "$dir/eqy.log"; then
+    echo "proved $module by eqy in $((SECONDS - start)) s ($applied)"
+  else
+    reason=$(grep -m 1 -iE "failed to prove|error" "$dir/eqy.log" | cut -c1-160)
+    echo "not-proved $module, eqy exit $rc after $((SECONDS - start)) s ${reason}"
+  fi
+}
+export -f prove_row
+
+# the proof tools, when a selected row asks for a proof
+if [ "$prove" = 1 ] || { [ "$build_only" = 0 ] && cut -f8 "$build/rows.tsv" | grep -qx equivalent; }; then
+  for tool in eqy sby yosys; do
+    if ! command -v "$tool" > /dev/null; then
+      echo "run_mutants: $tool not found" >&2
+      exit 1
     fi
-    printf '[strategy sat]\nuse sat\ndepth 5\n' >> "$dir/$id.eqy"
-    (cd "$dir" && timeout "$MUTANT_TIMEOUT" eqy -f -j "$jobs" "$id.eqy" > eqy.log 2>&1)
-    rc=$?
-    if [ $rc -eq 0 ] && grep -q "DONE (PASS" "$dir/eqy.log"; then
-      echo "$id equivalent: $module ($applied)"
-    else
-      reason=$(grep -m 1 -iE "failed to prove|error" "$dir/eqy.log" | cut -c1-160)
-      echo "$id not proved: $module, exit $rc ${reason}"
-      failed=$((failed + 1))
-    fi
+  done
+fi
+mkdir -p "$build/prove"
+
+# --prove: every selected row's proof, one after the other
+if [ "$prove" = 1 ]; then
+  failed=0
+  while IFS=$'\t' read -r id file line old new test ci kept note; do
+    result=$(prove_row "$id" "$file" "$line" "$old" "$new" "$test" "$ci" "$kept" "$note")
+    case "$result" in
+      proved*) echo "$id equivalent: ${result#proved }" ;;
+      *)
+        echo "$id not proved: ${result#not-proved }"
+        failed=$((failed + 1))
+        ;;
+    esac
   done < "$build/rows.tsv"
   [ "$failed" -eq 0 ]
   exit
+fi
+
+# the proofs of the rows marked as equivalent run beside the simulations, each as a job of its own
+provers=()
+if [ "$build_only" = 0 ]; then
+  while IFS=$'\t' read -r id file line old new test ci kept note; do
+    [ "$kept" = equivalent ] || continue
+    prove_row "$id" "$file" "$line" "$old" "$new" "$test" "$ci" "$kept" "$note" \
+      > "$build/prove/$id.result" &
+    provers+=($!)
+  done < "$build/rows.tsv"
 fi
 
 # each test once without a mutant, so that a failing test kills nothing
@@ -300,20 +374,43 @@ tr '\t' '\037' < "$build/rows.tsv" |
   xargs -d '\n' -P "$jobs" -I{} bash -c 'IFS=$'"'"'\037'"'"' read -r -a f <<< "$1"; run_row "${f[@]}"' _ {} |
   sort > "$build/results.tsv"
 
-awk -F'\t' '{printf "%-4s %-15s %-22s ci=%-3s %s\n", $1, $2, $3, $4, $6}' "$build/results.tsv"
+# a row marked as equivalent counts as proved once its proof passes and its test does not kill it
+for pid in "${provers[@]}"; do
+  wait "$pid"
+done
+while IFS=$'\t' read -r id status test ci kept reason; do
+  verdict=$status
+  if [ "$build_only" = 0 ] && [ "$kept" = equivalent ]; then
+    proof=$(cat "$build/prove/$id.result" 2>/dev/null)
+    [ -n "$proof" ] || proof="not-proved no result from the proof"
+    case "$status:$proof" in
+      survived:proved*) verdict=proved ;;
+      killed:*) verdict=killed-but-equivalent ;;
+    esac
+    reason="$reason; proof: $proof"
+  elif [ "$status" = survived ] && [ "$kept" = waived ]; then
+    verdict=waived
+  fi
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$verdict" "$test" "$ci" "$kept" "$reason"
+done < "$build/results.tsv" > "$build/verdicts.tsv"
+
+awk -F'\t' '{printf "%-4s %-15s %-22s ci=%-3s %s\n", $1, $2, $3, $4, $6}' "$build/verdicts.tsv"
 rows=$(wc -l < "$build/rows.tsv")
-done_rows=$(wc -l < "$build/results.tsv")
-summary=$(cut -f2 "$build/results.tsv" | sort | uniq -c | awk '{printf "%s%s %s", sep, $1, $2; sep=", "}')
+done_rows=$(wc -l < "$build/verdicts.tsv")
+summary=$(cut -f2 "$build/verdicts.tsv" | sort | uniq -c | awk '{printf "%s%s %s", sep, $1, $2; sep=", "}')
 echo "mutants: $summary"
-# a survivor proved equivalent or waived in the table does not fail the run
-bad=$(awk -F'\t' -v b="$build_only" '$4 == "yes" && $2 != (b == 1 ? "builds" : "killed") &&
-  !($2 == "survived" && ($5 == "equivalent" || $5 == "waived"))' "$build/results.tsv" | wc -l)
+echo "mutants: $rows rows in $SECONDS s"
+bad=$(awk -F'\t' -v b="$build_only" '
+  $2 == "killed-but-equivalent" { print; next }
+  $4 != "yes" { next }
+  b == 1 && $2 != "builds" { print; next }
+  b == 0 && $2 != "killed" && $2 != "proved" && $2 != "waived" { print }' "$build/verdicts.tsv" | wc -l)
 if [ "$done_rows" -ne "$rows" ]; then
   echo "run_mutants: $done_rows results for $rows rows" >&2
   exit 1
 fi
 if [ "$bad" -gt 0 ]; then
-  echo "run_mutants: $bad rows marked as in CI were not killed" >&2
+  echo "run_mutants: $bad rows marked as in CI are neither killed, proved nor waived, or are killed while marked as equivalent" >&2
   exit 1
 fi
 exit 0
