@@ -1328,9 +1328,9 @@ task automatic test_missed_group_frames();
   apb_read(stream_reg(0, RegEvents), data);
   check(data[EvGroupMissed], $sformatf(
         "missed_group_frames: EVENTS 0x%03h after the cut periods, expected GROUP_MISSED", data));
-  check(mutants_missed_cases[0] >= shifts.size(), $sformatf(
+  check(mutants_missed_cases[0] >= $size(shifts), $sformatf(
         "missed_group_frames: %0d missed reports of a group with two frames to come, %0d expected",
-        mutants_missed_cases[0], shifts.size()));
+        mutants_missed_cases[0], $size(shifts)));
   for (int unsigned p = 1; p < NumStreams; p++)
     check(mutants_missed_cases[p] == 0, $sformatf(
           "missed_group_frames: port %0d, which is disabled, missed %0d groups", p,
