@@ -30,7 +30,7 @@ table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 jobs=${JOBS:-$(nproc)}
 export SEED=${SEED:-1}
 export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-900}
-export MUTANT_PROOF_TIMEOUT=${MUTANT_PROOF_TIMEOUT:-3600}
+export MUTANT_PROOF_TIMEOUT=${MUTANT_PROOF_TIMEOUT:-7200}
 export PROOF_JOBS=${PROOF_JOBS:-2}
 root=$(pwd)
 
@@ -234,7 +234,7 @@ prove_row() {
     (cd "$dir/miter" && timeout "$MUTANT_PROOF_TIMEOUT" sby -f miter.sby > sby.log 2>&1)
     rc=$?
     if [ $rc -eq 0 ] && grep -q 'DONE (PASS' "$dir/miter/sby.log"; then
-      echo "proved $module from reset under $rules in $((SECONDS - start)) s ($applied)"
+      echo "proved $module from reset under ${rules% } in $((SECONDS - start)) s ($applied)"
     else
       reason=$(grep -m 1 -E "failed assertion|ERROR|DONE \((FAIL|UNKNOWN|TIMEOUT)" "$dir/miter/sby.log" |
         cut -c1-160)
@@ -280,8 +280,8 @@ EOT
     (cd "$dir" && TMPDIR=/tmp timeout "$MUTANT_PROOF_TIMEOUT" yosys -q -l equiv.log equiv.ys > /dev/null 2>&1)
     rc=$?
     if [ $rc -eq 0 ] && grep -q "Equivalence successfully proven" "$dir/equiv.log"; then
-      left=$(tr '\n' ' ' < "$dir/blacklist.txt")
-      echo "proved $module by matching every net${left:+ but $left}in $((SECONDS - start)) s ($(grep -m 1 -o 'Found [0-9]* \$equiv cells' "$dir/equiv.log"), $applied)"
+      left=$(paste -sd ' ' "$dir/blacklist.txt")
+      echo "proved $module by matching every net${left:+ but $left} in $((SECONDS - start)) s ($(grep -m 1 -o 'Found [0-9]* \$equiv cells' "$dir/equiv.log"), $applied)"
     else
       reason=$(grep -m 1 -E "Unproven|ERROR" "$dir/equiv.log" | sed 's/^ *//' | cut -c1-160)
       echo "not-proved $module by matching, exit $rc after $((SECONDS - start)) s ${reason}"
