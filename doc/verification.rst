@@ -111,6 +111,8 @@ Tests
      - directed cases found by mutation testing: packet outcome at exactly one ring, no timestamp from a packet without a committed first frame, the ``FILL`` register, a run-time commit of a playing stream, a group restarted by an edge three bit clocks after another at 192 kHz, and the first word-clock edges after a core reset
    * - ``fill_at_tap_window``, ``negative_gap_silence``, ``negative_start_in_gap``, ``negative_realign``, ``missed_group_record``
      - directed cases for the last surviving mutants: a resampled stream whose newest tap lies exactly one index below the commit index plays with no ``UNDERRUN`` (fill target 33). Negative samples, which the integrity code never is, play as zero at the end of every mute ramp: around merged gaps on a reference and a resampled stream, when a reference starts playing inside the ramp before a recorded gap, and through a realignment at 192 kHz. A 16-channel reference group lost at a moved edge gives no measurement, and every later ``SERVO_PHASE_ERROR`` lies between zero and the edge's shift, with 1 us of margin
+   * - ``missed_group_frames``
+     - a 192 kHz reference of four channels whose word-clock edge comes 260 to 276 bit clocks after the one before, three times, so that the port misses the group of the new period while the scheduler still has two of its four frames to produce. A monitor on the scheduler's ports (``push_o``, ``entry_o``, ``report_valid_i``, ``report_i``) requires, for each missed report of a group whose start entry was pushed and of which two frames or more were still to come, that at most one frame of that group's entries is pushed from the next cycle on and that the next group start pushed carries the following tag. From reset on, the first report of the port must carry tag 0 and every later one the tag after the one before. The test fails unless it sees three such missed reports, more than 50 reports and ``GROUP_MISSED``. It does not run on a netlist
    * - ``commit_overlap``
      - a stream is moved onto the words of a playing stream whose own commit is refused in the same ``COMMIT``: the refused stream stops with its ``REFUSAL`` and ``COMMIT_ERROR``, the moved stream plays its reference samples intact from its new words
    * - ``commit_overlap_orders``
@@ -341,7 +343,7 @@ Mutation testing
 
 A script draws one-line faults across the RTL units from a fixed seed and a fixed list of operators, and the table of faults, the test that should catch each and its result is kept with it. ``make mutants`` applies each row marked for CI to a copy of the design and runs its test.
 
-The table holds 30 rows, half in control logic. Eleven rows left it when the area work removed their lines, and eleven rows were drawn in their place by the same script and seed. A row is matched by the text of its line, so the line numbers follow the RTL. Every row is marked for CI except the two that survive. ``make mutants MUTANTS=all`` on this RTL gives these results:
+The table holds 30 rows, half in control logic. Eleven rows left it when the area work removed their lines, and eleven rows were drawn in their place by the same script and seed. A row is matched by the text of its line, so the line numbers follow the RTL. Every row is marked for CI. A row that the table marks as equivalent has its proof run by ``make mutants`` as well, beside the simulations, and it counts as proved only when the proof passes and its test does not kill it. ``make mutants MUTANTS=all`` on this RTL gives these results:
 
 .. list-table::
    :header-rows: 1
@@ -349,21 +351,32 @@ The table holds 30 rows, half in control logic. Eleven rows left it when the are
    * - result
      - rows
    * - killed by its test
-     - 23: m01, m03, m04, m06, m07, m09, m11, m13, m14, m30, m31, m33 to m36, m38 to m40, m42 to m44, m46, m48
+     - 25: m01, m03, m04, m06, m07, m09, m11, m13 to m15, m30, m31, m33 to m36, m38 to m40, m42 to m44, m46 to m48
    * - proved equivalent
-     - 3: m25 and m47 by eqy, m45 from reset on a miter
+     - 3: m24 and m25 by matching, m45 from reset on a miter
    * - waived
      - 2: m21 and m41
-   * - surviving, not in CI
-     - 2: m15 and m24
+   * - surviving
+     - none
 
-Five tests were added for the rows that survived: ``fill_at_tap_window``, which kills m39, and four tests that play negative samples or lose a group. The integrity code of the top-level tests is always positive, so no earlier test could tell the -1 that m41 makes of a negative sample at mute shift 24 from the zero it should be. ``negative_gap_silence``, ``negative_start_in_gap`` and ``negative_realign`` pass with m41 as well: the mutant differs only for a nonzero sample at shift 24, and none of the cases in which the shift reaches 24 brings one there. m41 is therefore waived with that reason. It is not proved, because a miter of it needs the whole scheduler with its RAM.
+The last tests for survivors are ``fill_at_tap_window``, which kills m39, ``missed_group_frames``, which kills m15 and m47, and three tests that play negative samples. The integrity code of the top-level tests is always positive, so no earlier test could tell the -1 that m41 makes of a negative sample at mute shift 24 from the zero it should be. ``negative_gap_silence``, ``negative_start_in_gap`` and ``negative_realign`` pass with m41 as well: the mutant differs only for a nonzero sample at shift 24, and none of the cases in which the shift reaches 24 brings one there. m41 is therefore waived with that reason. It is not proved, because a miter of it needs the whole scheduler with its RAM.
 
-m15 skips the rest of a group whose report comes back missed while the group is still being produced. Without the skip the scheduler produces the rest of the lost group, which the port discards, and starts the next group a few FIFO writes later, which no deadline of the specification exposes. ``missed_group_record`` (a 16-channel reference group lost at a moved edge, with a timestamp in every frame) and the word-clock, reset and full-load tests pass with it. The playout controller alone differs at its ports, so no miter of it can be proved, and m15 stays a survivor.
+m15 keeps the scheduler producing a group whose report comes back missed while the group is still being produced. The port discards those entries and the next group still starts in time, so nothing differs at the block's pins, and ``missed_group_record`` and the word-clock, reset and full-load tests pass with it. The unit specification states that the remaining frames of such a group are skipped, so ``missed_group_frames`` checks it at the scheduler's ports. On seed 1 every missed report came with 8 entries of the group still to come, none was pushed after the report without the mutant, and all 8 were pushed with it. m47 starts the port's expected tag at 3, so the first report after reset carries tag 3, and the scheduler, which produces the group after the reported tag, follows it, so ``ref_bypass``, its earlier test, passed with it. The same test checks that the first report of a port carries tag 0 and each later one the tag after the one before.
 
-eqy compares a module with and without its fault partition by partition and knows no reset state, so it cannot show that a fault in a reset value, or in data read only with its valid, is harmless. For such a row the note gives rules, and ``tools/run_mutants.sh --prove`` builds a miter of the two copies of the module (``dv/mutants/miter.py``) instead. Both copies take the same inputs and are held in reset in the first cycle, and from the second cycle every output must be equal, except that a data output named by ``valid=`` is compared only while its valid is high and one named by ``after=`` only from the first pulse of its strobe since reset. ``abc pdr`` proves the miter for every depth. m45 changes the reset value of the edge time, which the first edge overwrites and which also enters the first period while ``period_valid_o`` is low. Its miter of ``bmcr_timebase``, with ``edge_time_o`` compared from the first edge pulse and ``period_o`` while ``period_valid_o`` is high, is proved by ``tools/run_mutants.sh --prove BUILD m45`` in 17 minutes on the shared machine. By the unit specification these outputs are read only as those rules allow, because a report gives a measurement or a verdict only within 256 cycles of a timestamped edge, and the first period is replaced at the second edge, long before a measurement reads it. m24 changes the select of the measurement pipeline while no measurement waits, and its miter, with each record compared while its valid is high and the alignment index while its start pulse is high, got no answer from ``abc pdr`` within the time-out, so m24 stays a survivor.
+Proofs
+~~~~~~
 
-The 28 rows marked for CI take about 190 s at eight jobs, computed from the run time of each base test and row in the ``MUTANTS=all`` run above, which took 740 s at two jobs on a machine shared with other runs.
+Each proof compares the module of a row with and without its fault, and the note of the row chooses the method.
+
+A row whose note names ``blacklist=`` nets is proved by Yosys's own equivalence passes. ``equiv_make`` matches every net of the two copies by name, registers and ports included, except the nets listed (``blacklist=none`` lists none). ``equiv_simple`` then proves each match from the matches at the registers and inputs that feed it, and ``equiv_status -assert`` fails unless every match is proved. Both copies start from the same state, which holds because no such fault touches a reset value. m24 changes the select of the measurement pipeline while no measurement waits. The select reaches a register only through ``start_sel`` and ``meas_next_q``, which read it only while ``start_meas`` is high, and that needs a set bit of ``meas_valid_i``, in which case the loop always assigns the select. With ``meas_sel`` left out, all 852 matches of ``bmcr_sched_meas`` are proved in seconds. m25 sets a default that the next line overwrites, and all 11,343 matches of ``bmcr_ingress`` are proved in one to three minutes on the shared machine. The same proof with ``meas_next_q`` loaded with the select instead of the select plus one, as a planted fault, leaves ``meas_next_q`` unproved, and the proof of m47, whose reset value reaches a port, fails on ``tag_q``.
+
+A fault in a reset value, or in data read only with its valid, cannot be shown harmless that way. For such a row the note gives rules, and the proof is a miter of the two copies of the module (``dv/mutants/miter.py``) instead. Both copies take the same inputs and are held in reset in the first cycle, and from the second cycle every output must be equal, except that a data output named by ``valid=`` is compared only while its valid is high and one named by ``after=`` only from the first pulse of its strobe since reset. ``abc pdr`` proves the miter for every depth. m45 changes the reset value of the edge time, which the first edge overwrites and which also enters the first period while ``period_valid_o`` is low. Its miter of ``bmcr_timebase``, with ``edge_time_o`` compared from the first edge pulse and ``period_o`` while ``period_valid_o`` is high, is proved. By the unit specification these outputs are read only as those rules allow, because a report gives a measurement or a verdict only within 256 cycles of a timestamped edge, and the first period is replaced at the second edge, long before a measurement reads it.
+
+Any other row is proved by eqy, partition by partition, with the nets that the note names as ``unmatched=`` left to the partitions that read them. No row uses eqy now. Its ``sat`` strategy passed the planted fault of ``meas_next_q`` above when ``meas_sel`` and ``start_meas`` were unmatched, and it had passed m47, whose module differs at ``report_o``. Its partitions start from an unknown state, and an unknown bit on the side without the fault counts as equal. Run again with the partition's start state set to zero, the same check finds the planted fault, so an unknown state that the solver can keep is the likely cause. m25 and m47 were marked equivalent on eqy's word before, and m47 is now killed by a test.
+
+``tools/run_mutants.sh --prove BUILD ID...`` runs the proofs alone. Each proof stops after ``MUTANT_PROOF_TIMEOUT`` seconds (7,200), and a proof that ends without an answer leaves its row surviving.
+
+Since every row is marked for CI, ``make mutants`` runs the same rows as ``make mutants MUTANTS=all``. On this RTL the run took 3,582 s at two jobs on the shared machine, whose load stood near 30 on its 8 cores, and all of that time went to the proof of m45, which ended 18 s inside the time-out of that run (3,600 s). It had taken 17 minutes on a quieter machine before. The simulations took 2,352 s of job time (813 s of base tests and 1,539 s of rows) and ended long before it, and the proofs of m24 and m25 took 14 s and 185 s. The time of the step on an idle CI machine was not measured, and it is set by the proof of m45.
 
 Coverage
 --------
