@@ -92,7 +92,7 @@ Tests
    * - ``departure``
      - every reference sample after lock within +/-100 ns of its due time plus ``CODEC_LATENCY``
    * - ``fill_settle``
-     - a talker drifting by +100 ppm and one by -100 ppm. From 35 ms after the talkers start, every ``FILL`` read over 12 ms (the sample of the latest measurement) lies within +/-2 samples of the target and none reads zero, ``RATIO`` is at the talker's rate plus the fill trim's slope, and no sample is skipped or repeated
+     - a talker drifting by +100 ppm and one by -100 ppm. From 35 ms after the talkers start, every ``FILL`` read over 12 ms (the held sample, taken just after the latest commit) lies within +/-2 samples of the target and none reads zero, ``RATIO`` is at the talker's rate plus the fill trim's slope, and no sample is skipped or repeated
    * - ``ts_wrap``, ``ts_wrap48``
      - the 32-bit presentation time and the 48-bit internal time wrap during lock without disturbance
    * - ``time_step``
@@ -113,6 +113,8 @@ Tests
      - directed cases for the last surviving mutants: a resampled stream whose newest tap lies exactly one index below the commit index plays with no ``UNDERRUN`` (fill target 33). Negative samples, which the integrity code never is, play as zero at the end of every mute ramp: around merged gaps on a reference and a resampled stream, when a reference starts playing inside the ramp before a recorded gap, and through a realignment at 192 kHz. A 16-channel reference group lost at a moved edge gives no measurement, and every later ``SERVO_PHASE_ERROR`` lies between zero and the edge's shift, with 1 us of margin
    * - ``missed_group_frames``
      - a 192 kHz reference of four channels whose word-clock edge comes 260 to 276 bit clocks after the one before, three times, so that the port misses the group of the new period while the scheduler still has two of its four frames to produce. A monitor on the scheduler's ports (``push_o``, ``entry_o``, ``report_valid_i``, ``report_i``) requires, for each missed report of a group whose start entry was pushed and of which two frames or more were still to come, that at most one frame of that group's entries is pushed from the next cycle on and that the next group start pushed carries the following tag. From reset on, the first report of the port must carry tag 0 and every later one the tag after the one before. The test fails unless it sees three such missed reports, more than 50 reports and ``GROUP_MISSED``. It does not run on a netlist
+   * - ``fill_arrival``
+     - a resampled stream whose 6-frame packets land half a frame after a word-clock edge, with the synthesizer at a fixed rate and no fill trim. The packets' timestamps stay while their arrival moves one frame later every eight packets, up to five frames. ``FILL``, read two frames after each arrival, must hold one level within 0.05 samples at each delay and drop by one sample per frame of delay within 0.25 samples, and every measurement in a hold must carry that level within 0.05 samples. With seed 1 (``make test TEST=fill_arrival SEED=1``) ``FILL`` reads 65 to 60 for delays of zero to five frames. The RTL that sampled the fill in the frame that records a measurement fails the test, with ``FILL`` from 60 to 65 at no delay and 59 at delays of two to five frames
    * - ``commit_overlap``
      - a stream is moved onto the words of a playing stream whose own commit is refused in the same ``COMMIT``: the refused stream stops with its ``REFUSAL`` and ``COMMIT_ERROR``, the moved stream plays its reference samples intact from its new words
    * - ``commit_overlap_orders``
@@ -231,11 +233,11 @@ The top-level loop tests give these results with seed 1, each measured by ``make
    * - ``departure``
      - worst 5.4 ns from due plus ``CODEC_LATENCY`` over 20 ms after lock
    * - ``fill_settle``
-     - ``FILL`` 47.79 to 47.84 and 47.21 to 47.28 for a target of 48, no slip
+     - ``FILL`` 47.79 to 47.84 and 48.16 to 48.21 for a target of 48, no slip
    * - ``fill_offset``
-     - ``FILL`` 7.1 samples over the target after the delay change. 80 ms later ``RATIO`` still reaches its +1,000 ppm clamp, so the correction is under way, and ``FILL`` reads 65.0 to 66.0 only because the sampled fill moves in steps of ``PACKET_FRAMES``
+     - ``FILL`` 9.95 samples over the target after the delay change. 80 ms later ``RATIO`` still reaches its +1,000 ppm clamp, so the correction is under way, and ``FILL`` reads 69.7 to 70.2
    * - ``fill_offset_minus``
-     - ``FILL`` 10.8 samples under the target after the delay change and 10.0 to 11.0 under it 80 ms later, with ``RATIO`` at -997 ppm
+     - ``FILL`` 9.97 samples under the target after the delay change and 5.7 to 6.2 under it 80 ms later, with ``RATIO`` at -995 ppm
    * - ``meas_count_plus1000``
      - 1,153 measurements for 1,153 timestamps, one with an overshoot of one sample or more, none of two or more
    * - ``ref_switch_200ppm``
