@@ -345,7 +345,7 @@ Mutation testing
 
 A script draws one-line faults across the RTL units from a fixed seed and a fixed list of operators, and the table of faults, the test that should catch each and its result is kept with it. ``make mutants`` applies each row marked for CI to a copy of the design and runs its test.
 
-The table holds 30 rows, half in control logic. Eleven rows left it when the area work removed their lines, and eleven rows were drawn in their place by the same script and seed. A row is matched by the text of its line, so the line numbers follow the RTL. Every row is marked for CI. A row that the table marks as equivalent has its proof run by ``make mutants`` as well, beside the simulations, and it counts as proved only when the proof passes and its test does not kill it. ``make mutants MUTANTS=all`` on this RTL gives these results:
+The table holds 30 rows, half in control logic. Eleven rows left it when the area work removed their lines, and eleven rows were drawn in their place by the same script and seed. A row is matched by the text of its line, so the line numbers follow the RTL. m48 followed the servo's adder into the loop arithmetic that the servo and the rate estimator share, with the same fault. Every row is marked for CI. A row that the table marks as equivalent has its proof run by ``make mutants`` as well, beside the simulations, and it counts as proved only when the proof passes and its test does not kill it. ``make mutants MUTANTS=all`` on this RTL gives these results:
 
 .. list-table::
    :header-rows: 1
