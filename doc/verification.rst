@@ -345,7 +345,7 @@ Mutation testing
 
 A script draws one-line faults across the RTL units from a fixed seed and a fixed list of operators, and the table of faults, the test that should catch each and its result is kept with it. ``make mutants`` applies each row marked for CI to a copy of the design and runs its test.
 
-The table holds 30 rows, half in control logic. Eleven rows left it when the area work removed their lines, and eleven rows were drawn in their place by the same script and seed. A row is matched by the text of its line, so the line numbers follow the RTL. m48 followed the servo's adder into the loop arithmetic that the servo and the rate estimator share, with the same fault. Every row is marked for CI. A row that the table marks as equivalent has its proof run by ``make mutants`` as well, beside the simulations, and it counts as proved only when the proof passes and its test does not kill it. ``make mutants MUTANTS=all`` on this RTL gives these results:
+The table holds 30 rows, half in control logic. Eleven rows left it when the area work removed their lines, and eleven rows were drawn in their place by the same script and seed. A row is matched by the text of its line, so the line numbers follow the RTL. m48 followed the servo's adder into the loop arithmetic that the servo and the rate estimator share, with the same fault. Every row is marked for CI. A row that the table marks as equivalent has its proof run by ``make mutants`` as well, beside the simulations, and it counts as proved only when the proof passes and its test does not kill it. ``make mutants MUTANTS=all`` gave these results on the RTL before the shared loop arithmetic and the held fill sample were merged. After that merge the rows whose lines moved or whose units changed (m03, m11, m15, m24, m33, m36, m39, m43, m47 and m48) were run again with the same results, and the other twenty were not:
 
 .. list-table::
    :header-rows: 1
@@ -378,7 +378,7 @@ Any other row is proved by eqy, partition by partition, with the nets that the n
 
 ``tools/run_mutants.sh --prove BUILD ID...`` runs the proofs alone. Each proof stops after ``MUTANT_PROOF_TIMEOUT`` seconds (7,200), and a proof that ends without an answer leaves its row surviving.
 
-Since every row is marked for CI, ``make mutants`` runs the same rows as ``make mutants MUTANTS=all``. On this RTL the run took 3,582 s at two jobs on the shared machine, whose load stood near 30 on its 8 cores, and all of that time went to the proof of m45, which ended 18 s inside the time-out of that run (3,600 s). It had taken 17 minutes on a quieter machine before. The simulations took 2,352 s of job time (813 s of base tests and 1,539 s of rows) and ended long before it, and the proofs of m24 and m25 took 14 s and 185 s. The time of the step on an idle CI machine was not measured, and it is set by the proof of m45.
+Since every row is marked for CI, ``make mutants`` runs the same rows as ``make mutants MUTANTS=all``. The whole run took 3,582 s at two jobs on the shared machine, whose load stood near 30 on its 8 cores, and all of that time went to the proof of m45, which ended 18 s inside the time-out of that run (3,600 s). It had taken 17 minutes on a quieter machine before. The simulations took 2,352 s of job time (813 s of base tests and 1,539 s of rows) and ended long before it, and the proofs of m24 and m25 took 14 s and 185 s. The time of the step on an idle CI machine was not measured, and it is set by the proof of m45.
 
 Coverage
 --------
