@@ -12,8 +12,10 @@ import pathlib
 import re
 import resource
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 HERE = pathlib.Path(__file__).resolve().parent
@@ -24,8 +26,21 @@ COVER_SOURCE = pathlib.Path("dv/tb/bmcr_tb_cover.sv")
 CONFIG = HERE / "bmcr_cover.vlt"
 RTL_LIST = "rtl/bmcr.f"
 
-# tests that start first, since the run cannot end before them
+# tests that start first when they have no recorded CPU time, since the run cannot end
+# before them
 LONG_TESTS = HERE / "long_first.txt"
+
+# simulated length and CPU time of every test in an earlier run, written by this script
+RUN_TIMES = HERE / "run_times.txt"
+
+# A test may use CPU_MARGIN times the CPU time per simulated microsecond of the slowest test of
+# its testbench in RUN_TIMES, over its own recorded length, plus CPU_BASE seconds. A test that
+# has no recorded length gets DEFAULT_CPU_LIMIT. The wall-clock limit is WALL_FACTOR times the
+# CPU limit, for a machine whose cores are shared.
+CPU_MARGIN = 3.0
+CPU_BASE = 60.0
+DEFAULT_CPU_LIMIT = 900.0
+WALL_FACTOR = 4.0
 
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert",
@@ -36,6 +51,20 @@ VERILATOR_FLAGS = [
     "-fno-dedup", "--unroll-stmts", "100",
     "--output-split", "20000", "--output-split-cfuncs", "2000",
 ]
+
+# The top-level testbench waits on delays computed at run time, so Verilator assumes any of
+# them can be #0 and evaluates the whole design in its active region, iterating it with the
+# testbench's processes. None of those delays is zero, so that model is built without #0
+# scheduling, and the build adds a check that stops the test should a #0 ever be taken.
+MODEL_FLAGS = {
+    "bmcr_tb": ["--no-sched-zero-delay"],
+}
+NO_ZERO_DELAY = "--no-sched-zero-delay"
+INACTIVE_CHECK = re.compile(
+    r"(__VinactExecute = vlSelfRef\.__VdlySched\.awaitingZeroDelay\(\);)")
+ZERO_DELAY_TAKEN = "a #0 delay was taken in a model built without #0 scheduling"
+INACTIVE_STOP = (r"\1\n    if (VL_UNLIKELY(__VinactExecute)) "
+                 r'VL_FATAL_MT(__FILE__, __LINE__, "", "' + ZERO_DELAY_TAKEN + r'");')
 
 # The scheduler's functions run every time step and are compiled optimized. A large file
 # without them holds test bodies that run once, and compiling those optimized took most of
@@ -56,9 +85,15 @@ CACHED_CONTROL = """
     ([&]() { static const bool answer = (context)->assertCtlGet(__VA_ARGS__); return answer; }())
 """
 
-# exit status of timeout(1) when it stops the test, and of a model that aborts
-TIMED_OUT = 124
-ABORTED = 128 + 6
+# exit status of a model that aborts, and of one stopped at its CPU or wall-clock limit
+ABORTED = 128 + signal.SIGABRT
+CPU_LIMIT_HIT = 128 + signal.SIGXCPU
+WALL_LIMIT_HIT = 128 + signal.SIGKILL
+
+# the simulated time and CPU time in the model's closing report
+REPORT_SPEED = re.compile(r"walltime ([0-9.]+) s; speed ([0-9.]+) (s|ms|us|ns|ps|fs)/s")
+REPORT_CPU = re.compile(r"Verilator: cpu ([0-9.]+) s on")
+TIME_UNITS = {"s": 1e6, "ms": 1e3, "us": 1.0, "ns": 1e-3, "ps": 1e-6, "fs": 1e-9}
 
 
 def fail(message):
@@ -113,7 +148,7 @@ def verilate(build, file_list, top):
     name = model_name(file_list, top)
     folder = build / "obj" / name
     log = build / "obj" / f"{name}.log"
-    command = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "--Mdir", str(folder),
+    command = ["verilator", *VERILATOR_FLAGS, *MODEL_FLAGS.get(top, []), "--top-module", top, "--Mdir", str(folder),
                "-o", f"V{top}", str(CONFIG), *sources(file_list)]
     with open(log, "w") as output:
         status = subprocess.run(command, stdout=output, stderr=subprocess.STDOUT).returncode
@@ -137,6 +172,16 @@ def cache_assert_control(folder):
         path.write_text(text)
         count += calls
     return count
+
+
+def check_zero_delay(folder):
+    """stop the model at a #0 delay, which its scheduling does not order"""
+    for path in sorted(folder.glob("*.cpp")):
+        text = path.read_text(errors="replace")
+        if INACTIVE_CHECK.search(text):
+            path.write_text(INACTIVE_CHECK.sub(INACTIVE_STOP, text, count=1))
+            return True
+    return False
 
 
 def write_makefile(folder, top):
@@ -168,6 +213,8 @@ def build_models(build, models, jobs):
             print(pathlib.Path(log).read_text()[-3000:], file=sys.stderr)
             fail(f"Verilator failed on {top} from {file_list}, log {log}")
         cached = cache_assert_control(folder)
+        if NO_ZERO_DELAY in MODEL_FLAGS.get(top, []) and not check_zero_delay(folder):
+            fail(f"no inactive region found in the model of {top} to guard against #0")
         cold = write_makefile(folder, top)
         print(f"verilated {top} from {file_list} ({cold} files at {OPT_COLD}, "
               f"{cached} assertion control lookups cached)")
@@ -191,8 +238,9 @@ def build_models(build, models, jobs):
     return {model: folder / f"V{model[1]}" for model, (_n, folder, *_r) in zip(models, done)}
 
 
-def run_test(build, seed, model, test, timeout):
-    """(name, status, seconds, log); status is pass, fail, timeout or crash"""
+def run_test(build, seed, model, test, cpu_limit):
+    """(name, result, status, seconds, cpu, simulated us, log); result is pass, fail, timeout
+    or crash"""
     name, _file_list, _top, words = test
     out = build / "runs" / name
     shutil.rmtree(out, ignore_errors=True)
@@ -208,28 +256,94 @@ def run_test(build, seed, model, test, timeout):
             args.append("+verilator+rand+reset+2")
         else:
             args.append(word)
-    command = ["timeout", str(timeout), str(model), f"+verilator+seed+{seed}",
+    command = [str(model), f"+verilator+seed+{seed}",
                "+verilator+error+limit+100", f"+verilator+coverage+file+{out / 'coverage.dat'}",
                f"+SEED={seed}", f"+TEST={name}", f"+OUTDIR={out}", *args]
+    limit = int(cpu_limit) + 1
+
+    def limit_cpu():
+        resource.setrlimit(resource.RLIMIT_CPU, (limit, limit + 5))
+
     start = time.time()
     with open(log, "w") as output:
-        status = subprocess.run(command, stdout=output, stderr=subprocess.STDOUT).returncode
+        process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT,
+                                   preexec_fn=limit_cpu)
+        timer = threading.Timer(cpu_limit * WALL_FACTOR, process.kill)
+        timer.start()
+        _pid, wait_status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(wait_status)
+        status = process.returncode if process.returncode >= 0 else 128 - process.returncode
+        cpu = usage.ru_utime + usage.ru_stime
         if status == 0 and post:
             output.flush()
             status = subprocess.run(["python3", post, str(out), name], stdout=output,
                                     stderr=subprocess.STDOUT).returncode
     seconds = time.time() - start
     text = log.read_text(errors="replace")
-    if status == TIMED_OUT:
+    if status in (CPU_LIMIT_HIT, WALL_LIMIT_HIT):
         result = "timeout"
-    elif status < 0 or (status > 128 and not stopped_by_design(status, text)):
+    elif ZERO_DELAY_TAKEN in text:
+        result = "crash"
+    elif status > 128 and not stopped_by_design(status, text):
         result = "crash"
     elif status == 0 and re.search(rf"^PASS {re.escape(name)}$", text, re.M) and \
             (out / "coverage.dat").is_file():
         result = "pass"
     else:
         result = "fail"
-    return name, result, status, seconds, log
+    return name, result, status, seconds, cpu, simulated_us(text), log
+
+
+def simulated_us(text):
+    """the simulated time from the model's closing report, or None without one"""
+    match = REPORT_SPEED.search(text)
+    if not match:
+        return None
+    return float(match.group(1)) * float(match.group(2)) * TIME_UNITS[match.group(3)]
+
+
+def read_run_times():
+    """{name: (top, simulated us, cpu s)} of the recorded run"""
+    times = {}
+    if not RUN_TIMES.is_file():
+        fail(f"{RUN_TIMES} is missing")
+    for number, text in enumerate(RUN_TIMES.read_text().splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        words = text.split()
+        try:
+            times[words[0]] = (words[1], float(words[2]), float(words[3]))
+        except (IndexError, ValueError):
+            fail(f"{RUN_TIMES}:{number}: expected 'name top simulated_us cpu_s'")
+    return times
+
+
+def cpu_limits(tests, times):
+    """the CPU limit of each test from its recorded simulated length"""
+    rate = {}
+    for top, simulated, cpu in times.values():
+        if simulated > 0:
+            rate[top] = max(rate.get(top, 0.0), cpu / simulated)
+    limits = {}
+    for name, _file_list, top, _words in tests:
+        if name in times and top in rate:
+            limits[name] = CPU_BASE + CPU_MARGIN * rate[top] * times[name][1]
+        else:
+            limits[name] = DEFAULT_CPU_LIMIT
+    return limits
+
+
+def write_run_times(build, tests, results):
+    """the table of this run, in the form of RUN_TIMES"""
+    top_of = {test[0]: test[2] for test in tests}
+    lines = [f"# simulated length and CPU time of each test that ran to its end in make coverage",
+             f"# (written by {pathlib.Path(__file__).name} as {build.name}/run_times.txt)",
+             "# name top simulated_us cpu_s"]
+    for name, result, _status, _seconds, cpu, simulated, _log in sorted(results):
+        if simulated is not None and result in ("pass", "fail"):
+            lines.append(f"{name} {top_of[name]} {simulated:.1f} {cpu:.1f}")
+    (build / "run_times.txt").write_text("\n".join(lines) + "\n")
 
 
 def stopped_by_design(status, text):
@@ -238,14 +352,16 @@ def stopped_by_design(status, text):
         re.search(r"^Aborting\.\.\.$", text, re.M) is not None
 
 
-def order(tests):
-    """the longest tests first, then the list order"""
+def order(tests, times):
+    """the tests that took the most CPU time in the recorded run first, then those named in
+    LONG_TESTS, then the list order"""
     first = []
     if LONG_TESTS.is_file():
         first = [text.split()[0] for text in LONG_TESTS.read_text().splitlines()
                  if text.strip() and not text.startswith("#")]
     rank = {name: index for index, name in enumerate(first)}
-    return sorted(tests, key=lambda test: rank.get(test[0], len(rank)))
+    return sorted(tests, key=lambda test: (-times.get(test[0], ("", 0.0, 0.0))[2],
+                                           rank.get(test[0], len(rank))))
 
 
 def main():
@@ -256,8 +372,7 @@ def main():
     seed = sys.argv[2]
     only = sys.argv[3] if len(sys.argv) == 4 else ""
     jobs = int(os.environ.get("COV_JOBS") or os.cpu_count() or 1)
-    timeout = int(os.environ.get("TEST_TIMEOUT", "900"))
-    for tool in ("verilator", "verilator_coverage", "make", "timeout"):
+    for tool in ("verilator", "verilator_coverage", "make"):
         if shutil.which(tool) is None:
             fail(f"{tool} is not on PATH")
     started = time.time()
@@ -270,6 +385,12 @@ def main():
                 fail(f"no test named '{name}'")
         tests = [test for test in tests if test[0] in names]
     known = read_known_failures()
+    times = read_run_times()
+    limits = cpu_limits(tests, times)
+    unrecorded = [test[0] for test in tests if test[0] not in times]
+    if unrecorded:
+        print(f"no recorded length, so a CPU limit of {DEFAULT_CPU_LIMIT:.0f} s: "
+              f"{' '.join(unrecorded)}")
     models = sorted({(test[1], test[2]) for test in tests})
     binaries = build_models(build, models, jobs)
     built = time.time()
@@ -277,22 +398,27 @@ def main():
     (build / "runs").mkdir(parents=True, exist_ok=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_test, build, seed, binaries[(test[1], test[2])], test, timeout)
-                   for test in order(tests)]
+        futures = [pool.submit(run_test, build, seed, binaries[(test[1], test[2])], test,
+                               limits[test[0]])
+                   for test in order(tests, times)]
         for future in concurrent.futures.as_completed(futures):
-            name, result, status, seconds, log = future.result()
-            results.append((name, result, status, seconds, log))
-            print(f"{result} {name} ({seconds:.0f} s)", flush=True)
+            name, result, status, seconds, cpu, simulated, log = future.result()
+            results.append((name, result, status, seconds, cpu, simulated, log))
+            length = "no report" if simulated is None else f"{simulated:.0f} us simulated"
+            print(f"{result} {name} ({seconds:.0f} s, {cpu:.0f} CPU s of {limits[name]:.0f}, "
+                  f"{length})", flush=True)
     results.sort()
     with open(build / "results.txt", "w") as output:
-        for name, result, status, seconds, log in results:
-            output.write(f"{result} {name} exit {status} {seconds:.1f} s {log}\n")
+        for name, result, status, seconds, cpu, simulated, log in results:
+            output.write(f"{result} {name} exit {status} {seconds:.1f} s cpu {cpu:.1f} s "
+                         f"limit {limits[name]:.0f} s simulated {simulated} us {log}\n")
+    write_run_times(build, tests, results)
 
     # known failures that fail are counted, not held against the run
     bad = []
     known_failed = []
     known_passed = []
-    for name, result, status, seconds, log in results:
+    for name, result, status, _seconds, _cpu, _simulated, log in results:
         if result in ("timeout", "crash"):
             bad.append(f"{name} ({result}, exit {status}, log {log})")
         elif result == "fail" and name in known:
