@@ -364,11 +364,15 @@ The 28 rows marked for CI take about 190 s at eight jobs, computed from the run 
 Coverage
 --------
 
-Every test of the lists also runs under Verilator, from one build of each testbench: the top-level testbench with the RTL, the formal harness with the RTL, and each unit testbench with its own files. The test is chosen at run time by ``+TEST``, as in the simulator, and a test must pass in both. ``make coverage`` builds the testbenches, runs every test of every list that ``make test`` runs with ``COV_JOBS`` tests at a time (every core unless set), merges the coverage data of the tests that passed with ``verilator_coverage`` and measures the line and branch coverage of the files under ``rtl/`` alone. The tests named in ``dv/coverage/long_first.txt`` start first, because the run cannot end before its longest test. ``make test-verilator TEST=name`` runs one test from the same build.
+Every test of the lists also runs under Verilator, from one build of each testbench: the top-level testbench with the RTL, the formal harness with the RTL, and each unit testbench with its own files. The test is chosen at run time by ``+TEST``, as in the simulator, and a test must pass in both. ``make coverage`` builds the testbenches, runs every test of every list that ``make test`` runs with ``COV_JOBS`` tests at a time (every core unless set), merges the coverage data of the tests that passed with ``verilator_coverage`` and measures the line and branch coverage of the files under ``rtl/`` alone. CI runs ``make coverage``. ``make test-verilator TEST=name`` runs one test, or a comma-separated list, from the same build.
 
-The target fails when a build or a step cannot run, when a test that is not a known failure fails, when a test times out or crashes, when line or branch coverage is under 90 %, when an exclusion no longer names its line, when a line of the coverage report cannot be read, or when a cover point below has no hit. A test listed in ``dv/tests/known_failures.txt`` that fails is counted and named but does not fail the target, and one that passes is named too. A known failure that times out or crashes fails the target. A coverage hole gets a test. A line is excluded only when the design cannot reach it, and every exclusion is listed in ``dv/coverage/exclusions.txt`` by file and line together with the line's text and the reason, so that an exclusion whose line has moved fails the target instead of excluding another line. The runner reads that file and no other.
+Each test runs under a limit of CPU time that follows its simulated length. ``dv/coverage/run_times.txt`` holds the simulated length and the CPU time of every test in a whole run, and the runner writes the same table for its own run as ``run_times.txt`` in its build folder. A test may use three times the CPU time per simulated microsecond of the slowest test of its testbench in that table, over its own recorded length, plus 60 s. A test with no recorded length gets 900 s, and the runner names such tests. The wall-clock limit is four times the CPU limit, for a machine whose cores are shared. The tests that took the most CPU time start first, because the run cannot end before its longest test, and tests with no recorded time follow the order of ``dv/coverage/long_first.txt``. When a test is made much longer, its row in the table must be taken from a new whole run, or the test can reach its limit.
 
-The build splits the generated C++ into files and functions of bounded size and turns off Verilator's deduplication of identical logic, whose run time grows with the square of the testbench's inlined calls. The files that hold the scheduler's evaluation functions are compiled at ``-O2``. A generated file over 1 MB without them holds test bodies that run once, and it is compiled at ``-O0``, because compiling those files optimized took most of the build time. Verilator looks up the run-time assertion control for every concurrent assertion and cover property each time it is evaluated, and a profile of ``bringup`` put about a fifth of the run time there. No source changes the assertion control at run time, so the build rewrites each lookup in the generated code to keep its first answer, and it leaves a model that does change the control as generated. The APB host is a class, so that its transfers are called rather than copied into every test, and each group of tests runs as a process of its own, so that no compiled function holds every test.
+The target fails when a build or a step cannot run, when a test that is not a known failure fails, when a test reaches its limit or crashes, when line or branch coverage is under 90 %, when an exclusion no longer names its line, when a line of the coverage report cannot be read, or when a cover point below has no hit. A test listed in ``dv/tests/known_failures.txt`` that fails is counted and named but does not fail the target, and one that passes is named too. A known failure that reaches its limit or crashes fails the target. A coverage hole gets a test. A line is excluded only when the design cannot reach it, and every exclusion is listed in ``dv/coverage/exclusions.txt`` by file and line together with the line's text and the reason, so that an exclusion whose line has moved fails the target instead of excluding another line. The runner reads that file and no other.
+
+The build splits the generated C++ into files and functions of bounded size and turns off Verilator's deduplication of identical logic, whose run time grows with the square of the testbench's inlined calls. The files that hold the scheduler's evaluation functions are compiled at ``-O2``. A generated file over 1 MB without them holds test bodies that run once, and it is compiled at ``-O0``, because compiling those files optimized took most of the build time. Verilator looks up the run-time assertion control for every concurrent assertion and cover property each time it is evaluated. No source changes the assertion control at run time, so the build rewrites each lookup in the generated code to keep its first answer, and it leaves a model that does change the control as generated. The APB host is a class, so that its transfers are called rather than copied into every test, and each group of tests runs as a process of its own, so that no compiled function holds every test.
+
+The top-level testbench waits on delays computed at run time (the bit clock's edges, a talker's send times and ``wait_us``). Verilator cannot tell that none of them is zero, so by default it schedules for a ``#0`` and evaluates every process of the design in its active region, together with the testbench's processes. None of these delays is zero, so the top-level testbench is built with ``--no-sched-zero-delay``, which puts the design's flops back in the NBA region. The build then adds a check to the model's inactive region that stops the test with an error, counted as a crash, should a ``#0`` ever be taken. The other testbenches keep the default. The resampler testbench draws delays that can be zero, and the others were not examined for them.
 
 Cover points
 ~~~~~~~~~~~~
@@ -414,7 +418,7 @@ The cover points are concurrent ``cover property`` statements in ``bmcr_tb_cover
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``make coverage`` with seed 1 on the RTL before this release's fault fixes (time base, servo, rate estimator, framer and register unit), so they are not figures of this release's RTL. It ran with ``COV_JOBS=3`` on a machine loaded to between 15 and 40 on 8 cores. The run took 6,054 s of wall time and 6,947 CPU seconds, 1,877 s of it the build. ``fill_offset``, ``fill_offset_minus`` and ``meas_count_plus1000`` reached the 900 s time-out of a test under that load, so their data is missing, and the first two are known failures, whose data would not count. The twelve resampler precision tests ran without SciPy on the path and failed in their check script. Their checks were then run on the saved outputs with NumPy and SciPy, all twelve passed, and their data is merged. ``packet_kinds`` was added after the run had started, and its data comes from a run of that test alone from a build of the same sources. The figures merge 93 tests. No line is excluded.
+The figures below come from one run of ``make coverage`` with seed 1 on the RTL of commit 29ea909, with ``COV_JOBS=3`` under ``nice`` on a machine loaded to between 20 and 35 on 8 cores. The run took 6,914 s of wall time and 8,072 CPU seconds, 1,410 s of the wall time the build of the seven testbenches (about 1,020 CPU seconds). It merges the 122 tests that passed. No line is excluded.
 
 .. list-table::
    :header-rows: 1
@@ -424,35 +428,39 @@ The figures below come from one run of ``make coverage`` with seed 1 on the RTL 
      - result
    * - lines of ``rtl/``
      - 90 %
-     - 97.8 % (2,456 of 2,510)
+     - 98.0 % (2,510 of 2,561)
    * - branches of ``rtl/``
      - 90 %
-     - 97.0 % (1,878 of 1,936)
+     - 97.4 % (2,133 of 2,191)
    * - cover points
      - every point hit
-     - 69 of 70
+     - 56 of 70, so the target fails
 
-The one cover point not hit in that run is ``cover_arb_fill_waits``, because the gaps of the tests then were one or two packets long and their few fill writes met no other request of the port. ``fill_waits``, run alone under Verilator with ``make test-verilator TEST=fill_waits``, hits it 237 times.
+No test failed, reached its limit or crashed, apart from the three known failures ``fill_offset``, ``fill_offset_minus`` and ``packet_kinds``, which failed as in the simulator. Only tests that pass count, so the data of ``packet_kinds`` is left out, and 13 of the 14 cover points missed are hit by that test alone: ``cover_late_s``, ``cover_stale_s`` and ``cover_overrun_s`` for streams 1 to 3, and ``cover_gap_s`` and ``cover_discontinuity_s`` for streams 2 and 3 (read from its own coverage data, where each has 1 to 3 hits). ``cover_ref_change_ramp`` was hit by no test of this run, ``ref_switch_ramp`` included. These cover points need a passing test each before ``make coverage`` can pass.
 
-Six tests failed under Verilator that pass in the simulator. ``formal_props`` and ``formal_props_swapped`` failed because a draw inside a truncated remainder gave the harness's random jobs start slots beyond their depth, and the job shape assumption failed. The harness now draws each field into a variable first, and both tests pass under Verilator and, with the same stimulus as before, in the simulator. ``bringup_random``, ``ref_bypass_random``, ``reset_bclk_random`` and ``reset_core_random`` start every flop of the model from a random value, and under Verilator the disabled port 3 plays data in its first frame after the bit-clock reset. ``reset_core_random`` also ramps port 0 away from any gap before its core reset. The cause was in the testbench: a reset synchronizer whose output starts at zero makes no edge in Verilator, so the output flops behind it kept their random values until their first clock edge, and the codec monitor read that as a frame. The codec monitor now starts no frame while the bit-clock reset is asserted, and the four tests pass under Verilator. The known failures that ran (``commit_random``, ``period_bounds``, ``lock_time_1ms``, ``unit_servo_lock_time_1ms``, ``unit_rate_overshoot``, ``unit_timebase_reset``, ``unit_timebase_random`` and ``unit_timebase_tick``) failed under Verilator as in the simulator, and none passed.
+In an earlier run, on the RTL before this release's fault fixes, six tests failed under Verilator that pass in the simulator. ``formal_props`` and ``formal_props_swapped`` failed because a draw inside a truncated remainder gave the harness's random jobs start slots beyond their depth, and the job shape assumption failed. The harness now draws each field into a variable first, and both tests pass under Verilator and, with the same stimulus as before, in the simulator. ``bringup_random``, ``ref_bypass_random``, ``reset_bclk_random`` and ``reset_core_random`` start every flop of the model from a random value, and under Verilator the disabled port 3 plays data in its first frame after the bit-clock reset. ``reset_core_random`` also ramps port 0 away from any gap before its core reset. The cause was in the testbench: a reset synchronizer whose output starts at zero makes no edge in Verilator, so the output flops behind it kept their random values until their first clock edge, and the codec monitor read that as a frame. The codec monitor now starts no frame while the bit-clock reset is asserted, and the four tests pass under Verilator. The known failures that ran (``commit_random``, ``period_bounds``, ``lock_time_1ms``, ``unit_servo_lock_time_1ms``, ``unit_rate_overshoot``, ``unit_timebase_reset``, ``unit_timebase_random`` and ``unit_timebase_tick``) failed under Verilator as in the simulator, and none passed.
 
 Run time
 ~~~~~~~~
 
-A profile of ``bringup`` under Verilator put about 18 % of the run time in the assertion control lookups and about 17 % in the evaluation of the active region's triggers, most of which are the gated clocks of the register lanes and FIFOs (206 triggers, 22 with every gate open). Nearly all of the RTL is evaluated in the active region, because the clock comes from a process of the testbench. The rest is the RTL's own evaluation and its coverage counters. The testbench's processes showed up as a few percent (the cover checker's commit model about 1 %, the resumption of waiting processes under 2 %, string formatting and memory allocation under 1 %), so no testbench construct was rewritten for speed. Explicit X assignments cost nothing measurable at run time, so ``--x-assign unique`` is kept. ``--threads`` was not tried, because the run keeps every core busy with one test each.
+The run-time profiles below were taken with ``perf record`` on ``bringup`` (2.39 ms simulated, 916,000 core cycles) from the model of ``make coverage``, and the counts of the scheduler's calls with ``perf`` probes on the same model. The machine carried a load of 20 to 35 on 8 cores throughout, which inflates CPU time by an amount that changes with the load, so steps of less than about 10 % cannot be told from the noise.
+
+The testbench makes 2.13 time steps per core cycle, one at each edge of the core clock and the rest at bit-clock edges and the testbench's own delays. In each time step Verilator evaluates the active region's triggers four times and the NBA region twice. The active region has 213 triggers, 206 of them the gated clocks of the clock-gate wrapper (register lanes, codec FIFO entries, the beat FIFO and the rate estimator's state). With the default scheduling for ``#0`` delays the whole design was evaluated in the active region: 27 % of the run time went to the design's processes there, 22 % to the evaluation of the triggers and 11 % to the dispatch of the active region's functions. Built with ``--no-sched-zero-delay``, the design's flops and logic are evaluated in the NBA region, and the profile of ``bringup`` is then the design's evaluation (43 %), the triggers (28 %), the timing scheduler's resumption of waiting processes (8 %), the testbench's processes (7 %), the NBA dispatch (6 %), the register decode of the APB inputs, which runs whenever the testbench drives them (4 %), and the sampling of values for the concurrent assertions (4 %). The number of trigger evaluations is set by the number of time steps and gated clocks, and neither can change without changing the testbench's clocks or the RTL.
 
 .. list-table::
    :header-rows: 1
 
-   * - build
-     - ``bringup``, 2.39 ms simulated
-   * - C++ at ``-O1``, test bodies at ``-O1``, lookups as generated
-     - 24.1 CPU s, 99 us per CPU second
-   * - hot files at ``-O2``, test bodies at ``-O0``
-     - 23.2 CPU s, 103 us per CPU second
-   * - as above, each lookup cached
-     - 11.1 CPU s, 215 us per CPU second
+   * - build of the top-level testbench
+     - ``bringup``
+   * - hot files at ``-O2``, test bodies at ``-O0``, assertion control lookups cached, default ``#0`` scheduling
+     - 21.0 CPU s, 114 us per CPU second
+   * - as above, ``--no-sched-zero-delay``
+     - 12.4 CPU s, 193 us per CPU second
+   * - as above, hot files at ``-O3``
+     - 13.1 CPU s against 14.2 CPU s for ``-O2`` run beside it, within the noise, so not taken
 
-The three ``bringup`` runs were made at machine loads between 20 and 30 on 8 cores, which inflates CPU time by an amount that changes with the load, so the steps between them are approximate. The cached lookups gave far more than the profile's 18 %, and the cause of the difference was not looked into. Over the top-level tests of the coverage run, the model with the cached lookups simulated 95 to 244 us per CPU second (``back_to_back_events`` and ``ref_bypass``, over 1 ms of simulated time each). Under the load of that run each test got between a quarter and a half of a core, so the wall-clock rate was 35 to 160 us a second.
+Explicit X assignments cost nothing measurable in an earlier profile, so ``--x-assign unique`` is kept. ``--threads`` was not tried, because the run keeps every core busy with one test each and CI has two cores.
 
-The top-level build took 615 s of wall time and about 290 CPU seconds with ``COV_JOBS=2`` at a load of about 24. Its longest single step is the compile of the largest test-body file at ``-O0``, about 55 CPU seconds.
+In the whole run above, the 68 top-level tests simulated 1,105 ms in 6,825 CPU seconds, from 125 to 288 us per CPU second by test, and the unit testbenches simulated 1,100 to 3,300 us per CPU second, 189 CPU seconds in all. The longest tests were ``fill_offset`` and ``fill_offset_minus`` (100 ms simulated, 614 CPU seconds each), ``meas_count_plus1000`` (62 ms, 361 s) and ``fill_settle`` (58 ms, 374 s). Under the load each test got about a third of a core.
+
+From these CPU times, ``make coverage`` on the two cores of CI would take about 8,072 / 2 s, 67 minutes, and on 8 cores at least the 614 s of the longest test plus the build. When ``fill_offset`` and ``fill_offset_minus`` simulate about 305 and 288 ms, they add about 2,400 CPU seconds, which gives about 87 minutes on two cores and at least 31 minutes on eight, bounded by ``fill_offset`` alone. With the rest of ``.ci/run`` (17 minutes on 8 cores before this change) the whole of CI is then over 45 minutes on 8 cores and over the 120 minutes of CI on 2 cores, so the 30-minute aim is not met. The CPU times were taken at a load of 20 to 35 on 8 cores, which inflates them by an amount that was not measured.
