@@ -927,11 +927,13 @@ task automatic test_loops_ref_switch_200ppm();
 
   // commit the change as the phase passes commit_phase, within one turn of the phase
   committed = 1'b0;
-  phase_before = loops_wrap(loops_grid_phase_ns(1, period_ns) - commit_phase, period_ns);
+  phase_before = loops_grid_phase_ns(1, period_ns);
+  phase_before = loops_wrap(phase_before - commit_phase, period_ns);
   deadline = $realtime + (period_ns / timing_abs(slope) + 4_000.0) * SimPerLocalNs;
   while (!committed && $realtime < deadline) begin
     wait_us(TimingPollUs);
-    phase = loops_wrap(loops_grid_phase_ns(1, period_ns) - commit_phase, period_ns);
+    phase = loops_grid_phase_ns(1, period_ns);
+    phase = loops_wrap(phase - commit_phase, period_ns);
     if ((slope > 0.0 && phase_before < 0.0 && phase >= 0.0 && phase < 100.0) ||
         (slope < 0.0 && phase_before > 0.0 && phase <= 0.0 && phase > -100.0))
       committed = 1'b1;
