@@ -322,13 +322,24 @@ endtask
 // estimator): ten samples need at least 10 / (1,000 ppm - d) frames, d being the talker's drift
 // in the direction of the correction, which is 217 ms for the talker 40 ppm fast. The check
 // therefore waits for RATIO to stay off its clamp for 2 ms, and fails if that has not happened by
-// the bound plus the timestamp loop's settling of 32 ms at the default rate gains. It then lets
-// that loop settle once more before the window of loops_fill_end.
+// the bound plus the timestamp loop's settling of 32 ms at the default rate gains. The window of
+// loops_fill_end then starts when the slower of the two loops has settled to 2 %: the timestamp
+// loop in 32 ms, or the fill loop, of first order with a time constant of frame_ns x
+// 2^FILL_KI_SHIFT updates, in ln(50) time constants.
 localparam real LoopsClampPpm = 1000.0;
 localparam real LoopsClampSeenPpm = 999.0;
 localparam real LoopsTimestampSettleUs = 32_000.0;
 localparam real LoopsClampQuietUs = 2_000.0;
 localparam real LoopsClampPollUs = 100.0;
+
+function automatic real loops_settle_us();
+  real time_constant_us;
+  real settle_us;
+  time_constant_us = LoopsFrameNs * (2.0 ** real'(int'($signed(global_cfg.fill_shifts[13:8])))) *
+      real'(stream_cfg[LoopsFillStream].packet_frames) * LoopsFrameNs / 1000.0;
+  settle_us = $ln(50.0) * time_constant_us;
+  return settle_us > LoopsTimestampSettleUs ? settle_us : LoopsTimestampSettleUs;
+endfunction
 
 task automatic loops_wait_unclamped(real sign, realtime shifted, string what, output real bound_us,
                                     output real left_us, output real clamped_us);
@@ -389,7 +400,7 @@ task automatic test_loops_fill_offset(real sign);
   real clamped_us;
   string what;
   what = sign > 0.0 ? "fill_offset" : "fill_offset_minus";
-  watchdog_cycles = 64'd140_000_000;
+  watchdog_cycles = 64'd150_000_000;
   loops_fill_setup(LoopsFillDriftPpm);
 
   // KP_SHIFT -4 and KI_SHIFT -7: a fill time constant of about 20 ms, against 32 ms of timestamp
@@ -398,8 +409,10 @@ task automatic test_loops_fill_offset(real sign);
   global_cfg.fill_limit = 32'h7FFF_FFFF;
   loops_fill_start_offset(sign, what, shifted, start_error);
   loops_wait_unclamped(sign, shifted, what, bound_us, left_us, clamped_us);
+  note($sformatf("%s: the loops settle %0.1f ms after RATIO leaves its clamp", what,
+                 loops_settle_us() / 1000.0));
   if (left_us >= 0.0) begin
-    while (timing_us_since(shifted) < left_us + LoopsTimestampSettleUs) wait_us(1_000.0);
+    while (timing_us_since(shifted) < left_us + loops_settle_us()) wait_us(1_000.0);
   end
   loops_fill_end(what, low, high, ratio_ppm);
   timing_expect_clean("at the end");
