@@ -215,7 +215,7 @@ The servo and rate estimator tests compare the recorded errors with the sampled 
 
 The estimator follows the theory. With a trim limit of 10 us the fill keeps all but 0.48 samples of the error. The reset limit of 2.56 ms holds 123 samples at 48 kHz, so the error is taken out at the fill loop's own time constant, and after 3,000 measurements 5.62 samples remain. The figures come from ``make test TEST=unit_rate_fill_plus10 SEED=1``, and ``unit_rate_fill_minus10`` gives the same with the opposite sign.
 
-The top-level loop tests give these results with seed 1, each measured by ``make test TEST=name SEED=1``. ``fill_offset`` and ``fill_offset_minus`` fail and are listed in ``dv/tests/known_failures.txt``.
+The top-level loop tests give these results with seed 1, each measured by ``make test TEST=name SEED=1``. ``fill_offset`` and ``fill_offset_minus`` simulate about 290 ms each and took 26 and 25 minutes of wall time in one run of the whole suite with two tests at a time on a loaded machine, longer than the 900 s time-out of a test, so that run set ``TEST_TIMEOUT=2400``.
 
 .. list-table::
    :header-rows: 1
@@ -231,9 +231,9 @@ The top-level loop tests give these results with seed 1, each measured by ``make
    * - ``fill_settle``
      - ``FILL`` 47.79 to 47.84 and 47.21 to 47.28 for a target of 48, no slip
    * - ``fill_offset``
-     - ``FILL`` 7.1 samples over the target after the delay change. 80 ms later ``RATIO`` still reaches its +1,000 ppm clamp, so the correction is under way, and ``FILL`` reads 65.0 to 66.0 only because the sampled fill moves in steps of ``PACKET_FRAMES``
+     - ``FILL`` 9.95 samples over the target after the delay change. ``RATIO`` is at its clamp for 144.5 ms in all and leaves it 189.4 ms after the change (bound 217.0 ms), and 80 ms later ``FILL`` reads 0.06 to 0.11 samples over the target, with ``RATIO`` at 111.3 ppm against the talker's 40.0 ppm, inside the tolerance of 88.3 ppm that the fill trim's slope gives. All 523 ``FILL`` reads show the held sample, all 2,246 records carry one, and all 2,244 packets are followed by a new sample
    * - ``fill_offset_minus``
-     - ``FILL`` 10.8 samples under the target after the delay change and 10.0 to 11.0 under it 80 ms later, with ``RATIO`` at -997 ppm
+     - ``FILL`` 9.97 samples under the target after the delay change. ``RATIO`` is at its clamp for 140.9 ms and leaves it 187.7 ms after the change (bound 200.3 ms), and 80 ms later ``FILL`` reads 0.02 to 0.06 samples over the target, with ``RATIO`` at 85.6 ppm against 40.0 ppm and a tolerance of 46.9 ppm
    * - ``meas_count_plus1000``
      - 1,153 measurements for 1,153 timestamps, one with an overshoot of one sample or more, none of two or more
    * - ``ref_switch_200ppm``
