@@ -229,7 +229,7 @@ The top-level loop tests give these results with seed 1, each measured by ``make
    * - ``departure``
      - worst 5.4 ns from due plus ``CODEC_LATENCY`` over 20 ms after lock
    * - ``fill_settle``
-     - ``FILL`` 47.79 to 47.84 and 47.21 to 47.28 for a target of 48, no slip
+     - ``FILL`` 47.79 to 47.84 and 48.16 to 48.21 for a target of 48, no slip, with the held fill sample
    * - ``fill_offset``
      - ``FILL`` 9.95 samples over the target after the delay change. ``RATIO`` is at its clamp for 144.5 ms in all and leaves it 189.4 ms after the change (bound 217.0 ms), and 80 ms later ``FILL`` reads 0.06 to 0.11 samples over the target, with ``RATIO`` at 111.3 ppm against the talker's 40.0 ppm, inside the tolerance of 88.3 ppm that the fill trim's slope gives. All 523 ``FILL`` reads show the held sample, all 2,246 records carry one, and all 2,244 packets are followed by a new sample
    * - ``fill_offset_minus``
@@ -237,7 +237,7 @@ The top-level loop tests give these results with seed 1, each measured by ``make
    * - ``meas_count_plus1000``
      - 1,153 measurements for 1,153 timestamps, one with an overshoot of one sample or more, none of two or more
    * - ``ref_switch_200ppm``
-     - first measurement of the new reference 3.6 ns early, lock 22 ticks after the change of reference, at the tick at which the good run from the change reaches ``LOCK_COUNT``, and a worst departure of 4.5 ns over the 10 ms after lock
+     - first measurement of the new reference 3.6 ns early, lock 22 ticks after the change of reference, at the tick at which the good run from the change reaches ``LOCK_COUNT``, and a worst departure of 3.0 ns over the 10 ms after lock
    * - ``glitch_period``
      - all 1,323 product jobs over the glitches carry their measurement's period, U of every measurement within 4.0 ns, ``RATIO`` within 2.6 ppm of its mean before the glitches against bounds of 6.9 ppm
    * - ``wclk_half_glitch``
