@@ -679,6 +679,7 @@ task automatic test_timing_ref_loss();
   logic signed [FreqW-1:0] held_word;
   logic signed [FreqW-1:0] last_word;
   logic signed [FreqW-1:0] expected_word;
+  logic signed [FreqW-1:0] update_word;
   logic signed [ErrorW-1:0] last_error;
   logic [31:0] data;
   watchdog_cycles = 64'd20_000_000;
@@ -712,13 +713,26 @@ task automatic test_timing_ref_loss();
   check(integ_next[0] == last + 1, "reference port did not play its last sample");
   port_mode[0] = PortSilent;
 
-  // the last update has run: holdover must output its integrator, Y - (E >>> KP_SHIFT)
+  // Holdover must output the integrator, Y - (E >>> KP_SHIFT) of the last update. With one
+  // measurement per tick the second tick after that update is overdue and already issues the
+  // integrator (the unit specification, Media clock servo), so 400 us after the last sample the
+  // word has dropped from Y, the last word that differs from it, to the integrator.
   wait_us(400.0);
   apb_read(RegServoFreq, data);
   last_word = $signed(data);
   apb_read(RegServoPhaseError, data);
   last_error = $signed(data);
-  expected_word = last_word - (last_error >>> global_cfg.servo_trk[4:0]);
+  update_word = last_word;
+  for (int i = timing_word_value.size() - 1; i > 0; i--) begin
+    if (timing_word_value[i-1] != timing_word_value[i]) begin
+      update_word = timing_word_value[i-1];
+      break;
+    end
+  end
+  expected_word = update_word - (last_error >>> global_cfg.servo_trk[4:0]);
+  check(last_word == expected_word, $sformatf(
+        "word 0x%08h 400 us after the last sample, expected the integrator 0x%08h", last_word,
+        expected_word));
   note($sformatf(
        "last word 0x%08h after error %0d, holdover expected at 0x%08h",
        last_word,
