@@ -140,13 +140,13 @@ Tests
    * - ``lock_time_1ms``, ``lock_time_1ms_minus``
      - lock within 20 ms with 1 ms packets from a synthesizer 100 ppm off, both signs, at the reset acquisition gains, then every reference sample within +/-100 ns for 10 ms
    * - ``fill_offset``, ``fill_offset_minus``
-     - the network delay of a resampled stream's packets drops or rises by ten frames after its first measurement while the timestamps stay, with fill gains and trim limit written through ``FILL_SHIFTS`` and ``FILL_LIMIT``. The ratio clamp bounds the correction (the unit specification, Rate estimator), so the test waits until ``RATIO`` has stayed off its clamp for 2 ms, and fails if that has not happened by the bound of ten samples at 1,000 ppm less the talker's drift in the direction of the correction (217 ms and 200 ms) plus the 32 ms that the timestamp loop takes to settle. After another 32 ms, ``FILL`` must lie within +/-2 samples of the target over 10 ms, ``RATIO`` must be at the talker's rate and off its clamp, and no sample may be played twice or skipped. Every ``FILL`` read must show the held fill sample of the scheduler's status, every measurement record must carry a sample held in the three frame periods before its report, and the last commit of every packet must be followed by a new sample within two frame periods
+     - the network delay of a resampled stream's packets drops or rises by ten frames after its first measurement while the timestamps stay, with fill gains and trim limit written through ``FILL_SHIFTS`` and ``FILL_LIMIT``. The ratio clamp bounds the correction (the unit specification, Rate estimator), so the test waits until ``RATIO`` has stayed off its clamp for 2 ms, and fails if that has not happened by the bound of ten samples at 1,000 ppm less the talker's drift in the direction of the correction (217 ms and 200 ms) plus the 32 ms that the timestamp loop takes to settle. Once the slower loop has settled to 2 % (the fill loop, whose time constant is 20 ms at the test's ``FILL_SHIFTS``, in 80 ms), ``FILL`` must lie within +/-2 samples of the target over 10 ms, ``RATIO`` must be at the talker's rate and off its clamp, and no sample may be played twice or skipped. Every ``FILL`` read must show the held fill sample of the scheduler's status, every measurement record must carry a sample held in the three frame periods before its report, and the last commit of every packet must be followed by a new sample within two frame periods
    * - ``meas_count_plus1000``
      - a 48 kHz resampled stream at +1,000 ppm with two-frame packets, so its timestamps lie two groups apart. Over 48 ms, which holds at least one step of floor(x) over a timestamped index, from 6 ms after lock, every timestamp gives exactly one measurement at the rate estimator's ``rate_meas_i``, matched to its packet by the due time, with an overshoot in [0, 2) samples, and the steps of floor(x) over a timestamped index give overshoots of one sample or more
    * - ``freq_limit_max``, ``freq_limit_max_minus``
      - ``FREQ_LIMIT`` written far above its largest value, with a reference talker 4,500 ppm fast or slow. The register reads as its largest value after whole-word and single-lane writes, the frequency word reaches that value and never passes it, and over 20 ms with the servo at the limit at least 100 reference measurements return and the servo never enters holdover
    * - ``unit_servo_*``
-     - bit-exact frequency words, responses against linear loop theory for 125 us and 1 ms measurement periods, lock qualified over ticks with measurements at any spacing (``unit_servo_lock_ticks``), lock time from 100 ppm at 125 us and 1 ms measurement periods, holdover, steps, realignment, clamps
+     - bit-exact frequency words, responses against linear loop theory for 125 us and 1 ms measurement periods, lock qualified over ticks with measurements at any spacing (``unit_servo_lock_ticks``), lock time from 100 ppm at 125 us and 1 ms measurement periods, holdover, steps, realignment, clamps. ``unit_servo_realign`` sends measurements whose own period differs from ``period_i``, with an error between the two half frames, and expects the bound of the measurement's period. ``unit_servo_lock`` expects the integrator kept and the word at the limit after the unlock from a 5 us phase step, and ``unit_servo_holdover`` expects I + P at the first tick without a measurement and the integrator alone at the second
    * - ``unit_rate_*``
      - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium, fill errors of +/-10 samples at the reset gains against the fill loop's theory (``unit_rate_fill_plus10``, ``unit_rate_fill_minus10``), the fill taken from the record and never from the status (``unit_rate_fill_record``), overshoots up to four samples at every rate (``unit_rate_overshoot``), the frame period of the product job taken from the period that each of three waiting measurements carries (``unit_rate_period_held``), and a ten-sample fill error within the reset trim limit that drives the ratio into its clamp, where the fill integrator must hold and the fill return without swinging past the target by more than two samples (``unit_rate_fill_authority``). A ratio is checked against the talker plus the slope of the trim, because the timestamp loop follows a trim that still moves
    * - ``unit_sched_meas_role``
@@ -225,7 +225,7 @@ The servo and rate estimator tests compare the recorded errors with the sampled 
 
 The estimator follows the theory. With a trim limit of 10 us the fill keeps all but 0.48 samples of the error. The reset limit of 2.56 ms holds 123 samples at 48 kHz, so the error is taken out at the fill loop's own time constant, and after 3,000 measurements 5.62 samples remain. The figures come from ``make test TEST=unit_rate_fill_plus10 SEED=1``, and ``unit_rate_fill_minus10`` gives the same with the opposite sign.
 
-The top-level loop tests give these results with seed 1, each measured by ``make test TEST=name SEED=1``. ``fill_offset`` and ``fill_offset_minus`` fail and are listed in ``dv/tests/known_failures.txt``.
+The top-level loop tests give these results with seed 1, each measured by ``make test TEST=name SEED=1``. ``fill_offset`` and ``fill_offset_minus`` simulate about 290 ms each and took 26 and 25 minutes of wall time in one run of the whole suite with two tests at a time on a loaded machine, longer than the 900 s time-out of a test, so that run set ``TEST_TIMEOUT=2400``.
 
 .. list-table::
    :header-rows: 1
@@ -239,15 +239,15 @@ The top-level loop tests give these results with seed 1, each measured by ``make
    * - ``departure``
      - worst 5.4 ns from due plus ``CODEC_LATENCY`` over 20 ms after lock
    * - ``fill_settle``
-     - ``FILL`` 47.79 to 47.84 and 48.16 to 48.21 for a target of 48, no slip
+     - ``FILL`` 47.79 to 47.84 and 48.16 to 48.21 for a target of 48, no slip, with the held fill sample
    * - ``fill_offset``
-     - ``FILL`` 9.95 samples over the target after the delay change. 80 ms later ``RATIO`` still reaches its +1,000 ppm clamp, so the correction is under way, and ``FILL`` reads 69.7 to 70.2
+     - ``FILL`` 9.95 samples over the target after the delay change. ``RATIO`` is at its clamp for 144.5 ms in all and leaves it 189.4 ms after the change (bound 217.0 ms), and 80 ms later ``FILL`` reads 0.06 to 0.11 samples over the target, with ``RATIO`` at 111.3 ppm against the talker's 40.0 ppm, inside the tolerance of 88.3 ppm that the fill trim's slope gives. All 523 ``FILL`` reads show the held sample, all 2,246 records carry one, and all 2,244 packets are followed by a new sample
    * - ``fill_offset_minus``
-     - ``FILL`` 9.97 samples under the target after the delay change and 5.7 to 6.2 under it 80 ms later, with ``RATIO`` at -995 ppm
+     - ``FILL`` 9.97 samples under the target after the delay change. ``RATIO`` is at its clamp for 140.9 ms and leaves it 187.7 ms after the change (bound 200.3 ms), and 80 ms later ``FILL`` reads 0.02 to 0.06 samples over the target, with ``RATIO`` at 85.6 ppm against 40.0 ppm and a tolerance of 46.9 ppm
    * - ``meas_count_plus1000``
      - 1,153 measurements for 1,153 timestamps, one with an overshoot of one sample or more, none of two or more
    * - ``ref_switch_200ppm``
-     - first measurement of the new reference 3.6 ns early, lock 22 ticks after the change of reference, at the tick at which the good run from the change reaches ``LOCK_COUNT``, and a worst departure of 4.5 ns over the 10 ms after lock
+     - first measurement of the new reference 3.6 ns early, lock 22 ticks after the change of reference, at the tick at which the good run from the change reaches ``LOCK_COUNT``, and a worst departure of 3.0 ns over the 10 ms after lock
    * - ``glitch_period``
      - all 1,323 product jobs over the glitches carry their measurement's period, U of every measurement within 4.0 ns, ``RATIO`` within 2.6 ppm of its mean before the glitches against bounds of 6.9 ppm
    * - ``wclk_half_glitch``
