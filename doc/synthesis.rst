@@ -15,16 +15,16 @@ The constraints in ``syn/bmcr.sdc`` define the core clock at 2,604 ps and the bi
      - result
    * - standard cells outside the macros
      - fewer than 40,000
-     - 38,063, of them 212 clock gates
+     - 38,693, of them 212 clock gates
    * - multipliers
      - exactly 2
      - 2, both in the resampler
    * - worst setup slack, core clock
      - 0 ps or more
-     - 38 ps
+     - 29 ps
    * - worst setup slack, core clock, synthesis estimate of the layout
      - 0 ps or more
-     - 10 ps
+     - 11 ps
    * - worst setup slack, bit clock
      - 0 ps or more
      - 10,247 ps
@@ -32,7 +32,7 @@ The constraints in ``syn/bmcr.sdc`` define the core clock at 2,604 ps and the bi
      - 0 ps or more
      - 12,315 ps
 
-By unit the largest parts are the scheduler (10,284 cells), the ingress (5,640), the rate estimator (4,198), the resampler (3,317), the registers (3,204) and the four codec ports (3,901 together). The unit specification's area plan gives every unit's figure before and after the area work. The synthesis optimizes across units, so the worst path and its slack move from build to build by some tens of picoseconds when unrelated logic changes.
+By unit the largest parts are the scheduler (10,784 cells), the ingress (5,617), the rate estimator (4,236), the resampler (3,319), the registers (3,193) and the four codec ports (3,899 together). The unit specification's area plan gives every unit's figure before and after the area work. The synthesis optimizes across units, so the worst path and its slack move from build to build by some tens of picoseconds when unrelated logic changes.
 
 Layout
 ------
@@ -44,7 +44,7 @@ The target reads the routed database with extracted parasitics and writes ``$(BU
 Whole-block layout
 ~~~~~~~~~~~~~~~~~~
 
-The block is under the whole-block limit in synthesis and is laid out whole. The macro placer puts the ten tall macros side by side along the lower and right edges and the timestamp store near the upper right corner, and the run takes a few minutes on four cores, synthesis included. The figures below come from one run of ``make pnr`` on the RTL of commit 4ecdb41 with three cores.
+The block is under the whole-block limit in synthesis and is laid out whole. The macro placer puts the ten tall macros side by side along the lower and right edges and the timestamp store near the upper right corner, and the run takes a few minutes on four cores, synthesis included. The figures below come from one run of ``make pnr`` on the RTL of this release with three cores.
 
 .. list-table::
    :header-rows: 1
@@ -54,23 +54,23 @@ The block is under the whole-block limit in synthesis and is laid out whole. The
      - result
    * - standard cells after synthesis
      - fewer than 40,000 for a whole-block layout
-     - 38,063
+     - 38,693
    * - logic cells after layout, clock tree and repair buffers included
      -
-     - 44,621 (7,023 um2)
+     - 45,594 (7,166 um2)
    * - tie cells after layout
      -
-     - 1,190
+     - 1,192
    * - fill, decap, tap and end cells
      -
-     - 89,309
+     - 86,709
    * - macros
      -
      - 11 (34,231 um2)
    * - core area
      -
      - 62,429 um2
-   * - unrouted nets, of 47,737
+   * - unrouted nets, of 48,710
      - none
      - 0
    * - router DRC violations
@@ -78,22 +78,22 @@ The block is under the whole-block limit in synthesis and is laid out whole. The
      - 0
    * - worst setup slack, core clock, WC and BC
      - 0 ps or more
-     - 282 ps and 907 ps
+     - 318 ps and 894 ps
    * - worst hold slack, core clock, WC and BC
      - 0 ps or more
-     - 47 ps and 19 ps
+     - 42 ps and 16 ps
    * - worst setup slack, bit clock, WC and BC
      - 0 ps or more
-     - 10,117 ps and 10,234 ps
+     - 10,114 ps and 10,228 ps
    * - worst hold slack, bit clock, WC and BC
      - 0 ps or more
-     - 69 ps and 31 ps
+     - 69 ps and 32 ps
 
 Before the area work the block, then 50,583 cells in synthesis and past the limit, was laid out whole once as a trial with the same settings. It also routed with no DRC violation and met setup and hold at both corners (321 ps and 689 ps of setup slack on the core clock), with 56,660 logic cells after layout.
 
 In the layout of this RTL the worst setup path of the core clock at WC runs from ``time_i`` into the time base's advance register, and at BC from ``apb_req_i`` to ``apb_rsp_o`` within the 30% of the period that each port's delay leaves. The worst hold paths are flop-to-flop stages with little logic between them in the resampler, the scheduler and the port synchronizers. The flow's own final report gives the same worst setup slack and no slew, capacitance or fanout violation.
 
-Layout adds cells to the netlist: the 38,063 cells of synthesis became 44,621 logic cells, mostly buffers for hold, the clock tree and the ports. In the trial before the area work, 4,219 buffers were added (1,883 of them for hold, 351 in the clock tree and 303 at the ports). Note also that ASAP7's only flop with an asynchronous reset has a set pin as well, which the netlist ties high on every such flop. The flow gives each tied pin its own tie cell at floorplan and merges them during placement, so 1,190 remain.
+Layout adds cells to the netlist: the 38,693 cells of synthesis became 45,594 logic cells, mostly buffers for hold, the clock tree and the ports. In the trial before the area work, 4,219 buffers were added (1,883 of them for hold, 351 in the clock tree and 303 at the ports). Note also that ASAP7's only flop with an asynchronous reset has a set pin as well, which the netlist ties high on every such flop. The flow gives each tied pin its own tie cell at floorplan and merges them during placement, so 1,192 remain.
 
 Sign-off checks
 ~~~~~~~~~~~~~~~
@@ -121,7 +121,7 @@ Two faults were planted in copies of the routed netlist to see the check fail. W
      - rising edge of ``bclk_i``
      - at least 2,048 bit-clock cycles (2,557 as the test ends)
 
-The figures below were measured on the RTL of commit 4ecdb41, from one run of ``make pnr`` followed by each target with seed 1. The planted faults above were run on the layout of commit 0da4d92.
+The figures below were measured on the RTL of this release, from one run of ``make pnr`` followed by each target with seed 1. The planted faults above were run on the layout of an earlier RTL.
 
 .. list-table::
    :header-rows: 1
@@ -133,19 +133,19 @@ The figures below were measured on the RTL of commit 4ecdb41, from one run of ``
    * - synthesized netlist equal to the RTL
      - ``make equiv``
      - proved
-     - equivalent in 150 s, 32,133 compare points, none open
+     - equivalent in 58 s, 32,815 compare points, none open
    * - routed netlist equal to the RTL
      - ``make equiv``
      - proved
-     - equivalent in 53 s, 32,133 compare points, none open
+     - equivalent in 71 s, 32,815 compare points, none open
    * - ``bringup`` on the synthesized netlist
      - ``make gate-bringup``
      - passes
-     - pass, 9,614 checks and no failure over 2,386 us, in 141 s
+     - pass, 9,614 checks and no failure over 2,386 us, in 137 s
    * - ``bringup`` on the routed netlist
      - ``make gate-bringup``
      - passes
-     - pass, 9,614 checks and no failure over 2,386 us, in 193 s
+     - pass, 9,614 checks and no failure over 2,386 us, in 111 s
    * - control outputs known after reset from unknown values, synthesized netlist
      - ``make gate-reset-x``
      - every cycle checked
