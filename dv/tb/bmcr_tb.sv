@@ -272,6 +272,7 @@ module bmcr_tb;
         phase = phase + 0.7 * real'(channel);
         return SampleW'($rtoi(talker_cfg[s].tone_amplitude * 8388607.0 * $sin(phase)));
       end
+      PayloadPositive: return SampleW'(source.range(1_048_576, 4_194_303));
       default: return SampleW'(source.range(-4_194_304, 4_194_303));
     endcase
   endfunction

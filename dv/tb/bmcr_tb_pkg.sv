@@ -145,7 +145,8 @@ package bmcr_tb_pkg;
   typedef enum int {
     PayloadCode,
     PayloadRandom,
-    PayloadTone
+    PayloadTone,
+    PayloadPositive
   } payload_e;
 
   // one-shot packet faults
