@@ -174,6 +174,34 @@ function automatic bit ramp_frame_matches(int unsigned p, bmcr_codec_frame frame
   return resampled;
 endfunction
 
+// The ratio can move during the ramp up, so x carries a fraction. As in the position tracker,
+// the position nearest to the prediction whose muted outputs match on every channel is taken.
+function automatic bit ramp_track(int unsigned p, bmcr_codec_frame frame, int unsigned shift,
+                                  inout logic [PosW-1:0] position, inout longint step);
+  logic [PosW-1:0] predicted;
+  logic [PosW-1:0] candidate;
+  bit good;
+  predicted = position + (PosW'(1) << PosFracW) + PosW'(step);
+  for (int d = 0; d <= TrackWindow; d++) begin
+    for (int sign = 0; sign < 2; sign++) begin
+      if (d == 0 && sign == 1) continue;
+      candidate = sign == 0 ? predicted + PosW'(d * TrackUnit) : predicted - PosW'(d * TrackUnit);
+      good = 1'b1;
+      for (int unsigned c = 0; c < stream_cfg[p].channels && good; c++) begin
+        good = frame.sample(c) == mute(
+            model_output(p, c, candidate[PosW-1:PosFracW], candidate[PosFracW-1:0]), shift);
+      end
+      if (good) begin
+        step = longint'(candidate - position) - (longint'(1) << PosFracW);
+        position = candidate;
+        return 1'b1;
+      end
+    end
+  end
+  position = predicted;
+  return 1'b0;
+endfunction
+
 task automatic test_ref_switch_old_ramps();
   localparam string What = "ref_switch_old_ramps";
   real took_us;
@@ -198,6 +226,8 @@ task automatic test_ref_switch_old_ramps();
   logic [IndexW-1:0] index;
   logic [IndexW-1:0] restart_x;
   logic [IndexW-1:0] x;
+  logic [PosW-1:0] position;
+  longint step;
   logic [31:0] data;
   bmcr_codec_frame frame;
   watchdog_cycles = 64'd20_000_000;
@@ -340,29 +370,31 @@ task automatic test_ref_switch_old_ramps();
     stop_talkers();
     return;
   end
-  x = restart_x;
-  up_frames = 0;
-  for (int shift = restart_shift; shift >= 1 && k < codec_log[0].size(); shift--) begin
+  position = {restart_x, 32'd0};
+  step = 0;
+  up_frames = 1;
+  k++;
+  for (int shift = restart_shift - 1; shift >= 1 && k < codec_log[0].size(); shift--) begin
     frame = codec_log[0][k];
-    if (!ramp_frame_matches(0, frame, x, shift)) begin
+    if (!ramp_track(0, frame, shift, position, step)) begin
       fail($sformatf(
-           "port 0 frame %0d: slot 0 0x%06h, expected x = %0d at mute shift %0d (0x%06h)",
+           "port 0 frame %0d: slot 0 0x%06h, no read position near x = %0d matches at mute shift %0d (0x%06h there)",
            frame.number,
            frame.sample(
                0
            ),
-           x,
+           position[PosW-1:PosFracW],
            shift,
            mute(
-               model_output(0, 0, x), shift
+               model_output(0, 0, position[PosW-1:PosFracW], position[PosFracW-1:0]), shift
            )
            ));
       break;
     end
     up_frames++;
-    x++;
     k++;
   end
+  x = position[PosW-1:PosFracW] + IndexW'(1);
   check(up_frames == restart_shift, $sformatf(
         "port 0: %0d of %0d ramp-up frames follow the resampler", up_frames, restart_shift));
 
@@ -384,8 +416,8 @@ task automatic test_ref_switch_old_ramps();
        ));
 
   // full level from here on, handed to the tracker, which follows the ratio as it moves
-  model_position[0] = {x - IndexW'(1), 32'd0};
-  model_step[0] = 0;
+  model_position[0] = position;
+  model_step[0] = step;
   model_step_min[0] = 0;
   model_step_max[0] = 0;
   model_failures[0] = 0;
