@@ -118,7 +118,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - Servo hand-over at an unlock: the integrator takes `I + P_old - P_new` only when the output clamp did not act and the sum lies within the limit, and keeps its value otherwise. The word is continuous across the change of gains only while the acquisition proportional gain is not above the tracking one. The servo's `period_i` port is no longer read, since the half-frame test takes the period that the measurement carries.
 - `fill_offset` and `fill_offset_minus` pass with little margin on their `RATIO` check (1.3 ppm for `fill_offset_minus`), because at the check point the fill loop, which is faster than the timestamp loop at the test's gains, still moves the trim. Each simulates about 290 ms, about 690 CPU seconds in the simulator, so under heavy load they can reach the 900 s time-out of a test.
 - The ingress model of the testbench classifies packets against the tail and horizon that the scheduler publishes, sampled at each packet's first beat, so a scheduler fault in those values shows only in the output comparisons. A change of the tail within the few cycles before the ingress reads it, with a packet exactly on a bound, would make the model and the RTL disagree. Netlist runs and the reference stream of `overrun` use an estimate from the codec outputs instead.
-- `make coverage` is not in CI. A whole run needs about 8,000 CPU seconds (about 70 to 90 minutes on two cores), because Verilator simulates the top level at only 125 to 288 us a CPU second, mostly in the evaluation of the 206 gated clocks. Its one whole run, on the RTL before this release's loop and fill changes, gave 98.0 % of lines and 97.4 % of branches but hit only 56 of the 70 cover points: 13 were hit only by `packet_kinds`, which failed then and passes now, and `cover_ref_change_ramp` was hit by no test. It has not run on this release's RTL.
+- `make coverage` is not in CI. A whole run needs about 8,000 CPU seconds (about 70 to 90 minutes on two cores), because Verilator simulates the top level at only 125 to 288 us a CPU second, mostly in the evaluation of the 206 gated clocks. Its one whole run, on the RTL before this release's loop and fill changes, gave 98.0 % of lines and 97.4 % of branches but hit only 56 of the 70 cover points: 13 were hit only by `packet_kinds`, which failed then and passes now, and `cover_ref_change_ramp` was hit by no test then. `ref_switch_old_ramps` now hits it (once, `make test-verilator TEST=ref_switch_old_ramps`). The whole run has not been repeated on this release's RTL.
 - The property modules of the asynchronous FIFO, the toggle synchronizer, the arbiter and the resampler run in the simulator only in `formal_props` and `formal_props_swapped`, not in the top-level tests. The servo, rate estimator and ingress property modules are bound to internal nets by name.
 - Mutant proofs do not use eqy, whose `sat` strategy passed a planted change that is not equivalent. m24 and m25 are proved by Yosys's equivalence passes with every other net matched. The proof of m45 from reset took 342 s in CI but up to an hour on a heavily loaded machine, and a proof that reaches 7,200 s fails `make mutants`. m41 is waived on the evidence of tests and m21 by reasoning. `missed_group_frames`, which kills m15 and m47, reads the scheduler's ports and does not run on a netlist.
 - Word-clock edges 256 and 512 bit clocks after an edge both start a period by the interface's rule, so the reference then plays one frame early (`wclk_half_glitch`). What the servo does after that is not checked.
