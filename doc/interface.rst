@@ -31,7 +31,7 @@ Reset of one domain alone
 
 A reset of the core domain alone returns every core unit and register to its default. While it lasts ``axis_rsp_o.tready`` and ``apb_rsp_o.pready`` are low, ``synth_freq_valid_o`` is low and the write side of every port FIFO is empty. The bit-clock side sees a synchronized copy of the core reset, empties the read side of its FIFOs and keeps driving frame syncs with zero data. Once the core leaves reset, the ports are started again at the next word-clock edge.
 
-A reset of the bit-clock domain alone drives ``tdm_fsync_o`` and ``tdm_sdata_o`` low and empties both sides of every port FIFO. The core keeps running, accepts packets and register accesses, and produces nothing for the ports until the bit-clock side has left reset. The first group after that plays at the third word-clock edge after the bit-clock reset ends, at the latest.
+A reset of the bit-clock domain alone drives ``tdm_fsync_o`` and ``tdm_sdata_o`` low and empties both sides of every port FIFO. The core keeps running, accepts packets and register accesses, and produces nothing for the ports until the bit-clock side has left reset. The first group after that plays at the third word-clock edge after the bit-clock reset ends, at the latest. Every enabled stream returns to waiting, so the reference aligns again and a resampled stream starts again from its fill target, as after a commit.
 
 An APB access or AXI4-Stream beat that is presented in the first cycle after the internal core reset ends is accepted normally.
 
@@ -159,7 +159,7 @@ Let e be the next expected index of the stream (the commit index), D the stream'
      - accept
      - none
 
-An accepted packet is written frame by frame. While the stream plays, a frame whose index would reach the playout tail plus D stops the writes, the rest of the packet is discarded and an ``OVERRUN`` event is reported. The same test is made on the first beat, and a packet whose first frame fails it is dropped whole. While the stream waits or aligns, the newest samples overwrite the oldest and no overrun is reported.
+An accepted packet is written frame by frame. While the stream plays, a frame whose index would reach the playout tail plus D stops the writes, the rest of the packet is discarded and an ``OVERRUN`` event is reported. The same test is made on the first beat of a packet that rule 7 or 8 would accept. A packet whose first frame fails it is dropped whole, before any gap is filled, and reports ``OVERRUN`` but no ``MISSING``. While the stream waits or aligns, the newest samples overwrite the oldest and no overrun is reported.
 
 Around a gap the stream ramps down to silence over the 24 frames before the gap's first missing index and back up over the 24 frames after its last, one 6 dB step per frame, so every missing sample plays as zero. A second gap that arrives before the playout has passed the end of the first plus 24 frames joins it: the stream stays silent from the first gap to the end of the second, including the samples received between them, and ramps up after the second. The playout's position is the index of the frame it reads (floor(x) for a resampled stream), and a gap that arrives while the stream is not playing always joins a gap still recorded. A start or resynchronization forgets earlier gaps.
 
@@ -177,7 +177,7 @@ Let r0 be the first rising edge of ``bclk_i`` at which ``wclk_i`` is captured hi
 
 ``tdm_fsync_o`` is high for the first bit of every frame and low otherwise. Slot j takes bits 32 j to 32 j + 31 of the frame. Its first 24 bits are the sample, most significant bit first, and its last 8 bits are zero. A codec samples both outputs on the rising edge of ``bclk_i``.
 
-If no ``wclk_i`` edge arrives, the bit count wraps after 512 bit clocks, a period starts at its bit 0 and frames continue on the old alignment. A ``wclk_i`` edge realigns the count, and bit 0 follows it with the fixed delay above. What an edge does is set by P, the time in bit clocks from the previous edge to this one. After a wrap of the count, P is counted from two bit clocks before the bit 0 that the wrap sent, as if an edge had come there. The rule is given in the table of Groups and silence. The periods of a word clock with periods of 512 bit clocks all start at edges.
+If no ``wclk_i`` edge arrives, the bit count wraps after 512 bit clocks, a period starts at its bit 0 and frames continue on the old alignment. A ``wclk_i`` edge realigns the count, and bit 0 follows it with the fixed delay above. What an edge does is set by P, the time in bit clocks from the previous edge to this one. After a wrap of the count, P is counted from two bit clocks before the bit 0 that the wrap sent, as if an edge had come there. After a bit-clock reset the count starts at bit 0, which the first frame sync marks. No period starts there, and the next edge is judged as if an edge had come two bit clocks before that bit 0. The rule is given in the table of Groups and silence. The periods of a word clock with periods of 512 bit clocks all start at edges.
 
 A sample is said to leave at the start of the frame that carries it. For the servo and rate loops this is the core's timestamp of the word-clock edge plus the frame's position times the frame period, which the core takes as the measured word-clock period divided by the frames of a group. The loops steer every sample to leave at its due time plus ``CODEC_LATENCY``. To make the sound come out of the codec at the due time, software sets ``CODEC_LATENCY`` to minus the sum of the two bit clocks of fixed delay and the codec's own delay.
 
@@ -186,7 +186,7 @@ Groups and silence
 
 The frames of one word-clock period form a group. A port plays a group only if the whole group's first sample was ready at the start of the period. Otherwise the port plays the whole period as zero and the group is lost. A sample that is not ready at its own slot plays as zero and the rest of that group plays as zero, and so do the samples of a group whose period is cut short before they are sent. All three cases set the stream's ``PORT_UNDERRUN`` event, and a lost group also sets ``GROUP_MISSED``, while the stream plays. A cut that leaves none of the group's samples unsent sets no event. A lost group is skipped by the playout, so the samples that follow it still leave on their own schedule.
 
-A port reports every period start, and no other edge, to the core. Each group is produced for one period start and plays there or not at all, so a period of the wrong length moves the groups that follow it by no more than half a period, the reference and resampled streams alike:
+A port reports every period start, and no other edge, to the core. A port is held disabled for at least two word-clock edges, as the core sees them, around a change of its stream's rate or channel count, the first enable after reset included, so with no edge since reset every stream waits. Each group is produced for one period start and plays there or not at all, so a period of the wrong length moves the groups that follow it by no more than half a period, the reference and resampled streams alike:
 
 .. list-table::
    :header-rows: 1
@@ -219,7 +219,7 @@ Synthesizer frequency word
 Registers
 ---------
 
-The register file is reached over APB4. Register accesses take no wait states: ``pready`` is high in the access phase. The one exception is a transfer whose setup phase was lost to a core reset (see Requests that meet). Coefficient data accesses wait with ``pready`` low for a free cycle of the coefficient memory. An access to an address that holds no register, or a write to a read-only register, completes with ``pslverr`` high, returns zero and changes nothing. ``pprot`` is ignored. On a write, byte lanes whose ``pstrb`` bit is low are left unchanged.
+The register file is reached over APB4. Register accesses take no wait states: ``pready`` is high in the access phase. The one exception is a transfer whose setup phase was lost to a core reset (see Requests that meet). Coefficient data accesses wait with ``pready`` low for a free cycle of the coefficient memory. An address whose ``paddr[1:0]`` is not zero holds no register. An access to an address that holds no register, or a write to a read-only register, completes with ``pslverr`` high, returns zero and changes nothing. ``pprot`` is ignored. On a write, byte lanes whose ``pstrb`` bit is low are left unchanged, except that a write to a counter clears the whole counter. Bits that hold no field read zero and ignore writes.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -421,12 +421,12 @@ Stream s has its registers at 0x100 + 0x40 s.
      - W1C
      - [0] ``LATE``, [1] ``MISSING``, [2] ``DISCONT``, [3] ``MALFORMED``, [4] ``OVERRUN``, [5] ``UNDERRUN``, [6] ``PORT_UNDERRUN``, [7] ``GROUP_MISSED``, [8] ``LOCK_CHANGE``, [9] ``COMMIT_ERROR``
 
-Reads of a shadow register return the shadow. The counters are 32 bits, stop at their maximum, and are cleared by a write of any value, which completes without ``pslverr``. A counter shows an event at most 24 cycles after the event. ``FILL`` is the stream's fill, the commit index minus the read position (the read index of the reference, the fractional read position of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in the first frame that the stream prepares after its commit index has moved, so it shows the fill just after the latest packet was committed, and it holds that sample until the next one. The rate estimator's fill loop takes the same held sample with each measurement. ``FILL`` reads zero while the stream is not playing and until the stream has prepared its first frame. ``RATIO``, ``PHASE_ERROR`` and ``LOCK`` read zero while the stream is not resampled.
+Reads of a shadow register return the shadow. The counters are 32 bits, stop at their maximum, and are cleared by a write of any value, whatever its ``pstrb``, which completes without ``pslverr``. A counter shows an event at most 24 cycles after the event. ``FILL`` is the stream's fill, the commit index minus the read position (the read index of the reference, the fractional read position of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in the first frame that the stream prepares after its commit index has moved, so it shows the fill just after the latest packet was committed, and it holds that sample until the next one. The rate estimator's fill loop takes the same held sample with each measurement. ``FILL`` reads zero while the stream is not playing and until the stream has prepared its first frame. ``RATIO``, ``PHASE_ERROR`` and ``LOCK`` read zero while the stream is not resampled.
 
 Commit
 ~~~~~~
 
-A commit copies a stream's shadow into its active configuration after a partition check. The 0-to-1 write of ``CTRL.ENABLE`` commits all four streams and ``REF_SELECT`` at once, so a driver that loads the coefficients, writes each stream, selects the reference, sets the gains and then enables needs no other write. While ``ENABLE`` is high, ``COMMIT`` commits the streams whose bits are set. A second commit of a stream whose earlier commit still waits replaces the waiting one. ``COMMIT`` while ``ENABLE`` is low does nothing. Writing ``ENABLE`` low stops every stream and keeps the active configurations. ``STATUS.ENABLED`` and the streams follow ``ENABLE`` once the enable commit has finished, while ``CTRL.ENABLE`` reads back the written bit. ``REF_SELECT`` takes effect at the write that commits it.
+A commit copies a stream's shadow into its active configuration after a partition check. The 0-to-1 write of ``CTRL.ENABLE`` commits all four streams and ``REF_SELECT`` at once, so a driver that loads the coefficients, writes each stream, selects the reference, sets the gains and then enables needs no other write. While ``ENABLE`` is high, ``COMMIT`` commits the streams whose bits are set. A second commit of a stream whose earlier commit still waits replaces the waiting one. ``COMMIT`` while ``ENABLE`` is low does nothing. Writing ``ENABLE`` low stops every stream and keeps the active configurations. ``CTRL.ENABLE`` reads back the written bit. ``STATUS.ENABLED`` follows it once the enable commit has finished, and a stream follows it once that commit has finished and its port's bit-clock side is out of reset. ``REF_SELECT`` takes effect at the write that commits it.
 
 The check passes a disabled stream. It refuses an enabled stream for the first of these reasons that applies, where C is the channel count, D the ring depth and R the rate:
 
