@@ -394,11 +394,11 @@ Ports
 Groups
 ~~~~~~
 
-A port's group holds F = R / 48 kHz frames of C samples in slot order. Its first entry has ``group_start`` set and every entry carries the group's 2-bit tag. A port reports every period start (see Codec port and framer) once it is enabled and live, with the tag t that it started or missed. On each report the scheduler produces the group with tag t + 1 for that port. If group t is still being produced when a missed report for t arrives, its remaining frames are skipped (the read position moves on without producing them) and group t + 1 is started. Entries of a skipped group that are already in the FIFO are discarded by the port.
+A port's group holds F = R / 48 kHz frames of C samples in slot order. Its first entry has ``group_start`` set and every entry carries the group's 2-bit tag. A port reports every period start (see Codec port and framer) while it is enabled through ``port_ctl_o[s].enable`` and its bit-clock side is out of reset (``port_live_i[s]``), with the tag t that it started or missed. On each report the scheduler produces the group with tag t + 1 for that port. If group t is still being produced when a missed report for t arrives, its remaining frames are skipped (the read position moves on without producing them) and group t + 1 is started. Entries of a skipped group that are already in the FIFO are discarded by the port.
 
 The scheduler writes an entry only when the port FIFO has room for it, counting entries whose results are still in flight. Ports are served round robin, one entry a cycle at most. A port's entries reach its FIFO in order, so a port never has bypass reads and resampler jobs in flight at once.
 
-``port_ctl_o[s].enable`` is the stream's enable and the global enable. Rate and channel count change only while the port is disabled, and the port stays disabled for at least two word-clock periods around a change.
+``port_ctl_o[s].enable`` follows the stream's enable and the global enable. Rate and channel count change only while the port is disabled, and the port stays disabled for at least two word-clock periods around a change, counted in word-clock edges seen by the core. The first enable after reset counts as a change, so after reset a port stays disabled until the core has seen two edges. A port whose rate a ``COMMIT`` changes plays at the new rate from the fifth period start after the commit at the latest.
 
 Playout
 ~~~~~~~
@@ -412,10 +412,10 @@ Each stream is in one of the states of ``bmcr_stream_state_e``:
      - entered
      - produces
    * - disabled
-     - reset, global or stream enable low
+     - reset, global or stream enable low, and held until its port's bit-clock side is out of reset
      - nothing, the port is disabled
    * - waiting
-     - enabled, restart, or ``resync_i``
+     - enabled, restart, ``resync_i``, or a reset of its port's bit-clock side
      - zero groups until ``pub_i[s].active``
    * - aligning
      - the reference stream has data
@@ -438,7 +438,7 @@ The tail is the read index (reference) or floor(x) (resampled) minus 31, taken a
 Mute ramps
 ~~~~~~~~~~
 
-Each stream has a mute shift from 0 (full level) to 24 (silent) that moves by one step per frame towards its target. A sample leaves as ``sample >>> shift`` (arithmetic), or zero at 24. The target is 24 while the stream is not playing and for frames whose read position n (i or floor(x)) lies in ``[gap_start - 24, gap_end)`` of the current gap record, and 0 otherwise. A stream enters playing with the shift at 24, so it ramps up over 24 frames.
+Each stream has a mute shift from 0 (full level) to 24 (silent) that moves by one step per frame towards its target. The shift steps before the frame's samples are scaled. A sample leaves as ``sample >>> shift`` (arithmetic), or zero at 24. The target is 24 while the stream is not playing and for frames whose read position n (i or floor(x)) lies in ``[gap_start - 24, gap_end)`` of the current gap record, and 0 otherwise. A stream enters playing with the shift at 24, so it ramps up over 24 frames.
 
 Reference alignment
 ~~~~~~~~~~~~~~~~~~~
@@ -610,7 +610,7 @@ A measurement gives ``E = sat32(departure - due - (CODEC_LATENCY << 16))``, wher
 
 At each tick, in this order:
 
-#. A step since the previous tick discards the fresh measurement, clears the lock, ends both runs and leaves Y as it is.
+#. A step since the previous tick discards the fresh measurement, clears the lock and ends both runs, and the tick goes on as one without a fresh measurement (item 3).
 #. A fresh measurement updates the loop with the gains in force (acquisition while unlocked, tracking while locked), scaled to the measurement interval. N is one more than the count of ticks without a measurement, which is the number of ticks since the previous update, and n is log2 of N rounded at 1.5 times each power of two: 0 for N = 1, 1 for N = 2, 2 for N = 3 to 5, 3 for N = 6 to 11, 4 for N = 12 to 23 and 5 for N of 24 or more. The shifts used are ``kp = max(KP_SHIFT, n + 1)`` and ``ki = max(KI_SHIFT - n, n + 2)``, so with one measurement per tick they are the registers' own. ``P = E >>> kp``, ``D = E >>> ki``. D is set to zero when it would push further in the direction in which the last output saturated, and also when it would push further in the direction in which ``I + P`` lies beyond the limit, with I before this update (``I + P > L`` and D positive, or ``I + P < -L`` and D negative). ``I = clamp(I + D, -L, L)``, and ``Y = clamp(I + P, -L, L)``, with the saturation flags set when the clamp acts. The magnitude of E then counts as good when it is at most ``LOCK_THRESHOLD`` and as bad when it exceeds ``UNLOCK_THRESHOLD``. A good error starts a good run of one tick, or extends the good run in progress by one, and clears the bad run. A bad error does the same for the bad run, and an error between the two ends both runs. When the good run has reached ``LOCK_COUNT`` ticks at a good error, the servo locks, and when the bad run has reached ``LOCK_COUNT`` ticks at a bad error, it unlocks. At a change of lock the integrator is handed over to the new gains. With P_old and P_new the terms E shifted by the kp of the old and the new gains with the same n, and ``T = I + P_old - P_new`` with I as this update left it, a lock sets ``I = clamp(T, -L, L)``. An unlock sets ``I = T`` when the clamp of Y did not act in this update and T lies within [-L, L], and keeps I otherwise. While the acquisition kp is not above the tracking kp, the next output at the same E therefore equals Y whenever an integrator within the limits can give it. An unlock from a large error, whose Y saturated, leaves I alone, because the stronger acquisition term saturates the output in the same direction, and the hand-over never clamps I at the limit opposite to the error. The tick count without a measurement and holdover are cleared.
 #. A tick without a fresh measurement extends the run in progress, good or bad, by one tick, and counts as a tick without a measurement. Its own n, formed from its N as for an update, is compared with the n of the last update, which is zero before the first update. When it is larger, the measurement is overdue by about half an interval or more, and the tick sets ``Y = clamp(I, -L, L)``, so the word holds the frequency estimate without the last proportional term. When the count reaches ``HOLDOVER_TICKS`` the servo enters holdover, drops the lock, ends both runs and sets ``Y = clamp(I, -L, L)``.
 #. ``freq_o`` takes Y and ``freq_valid_o`` pulses.
