@@ -3,7 +3,7 @@ Beatrice-MCR synthesis
 
 The block is synthesized for the ASAP7 platform at its slow corner, from the RVT cells of the SS libraries. The RAM wrapper maps every array over 4,096 bits to the platform's fakeram macros: the jitter buffer to six ``fakeram7_2048x39``, the coefficient table to two by two ``fakeram7_2048x39`` and the timestamp store to one ``fakeram7_128x64``. The port FIFOs stay in flops. Every ``bmcr_clock_gate`` becomes the platform's integrated clock gate ``ICGx1_ASAP7_75t_R``, which replaces the hold multiplexers of the register unit's words and counters, of the FIFO entries and of the rate estimator's loop state.
 
-The constraints in ``syn/bmcr.sdc`` define the core clock at 2,604 ps and the bit clock at 40,690 ps as asynchronous groups, and give every data port a minimum and a maximum delay. Resets are not timed before placement, because they are unbuffered until then. The word clock is timed into the bit-clock capture flop from its input delay after the falling edge of ``bclk_i``, and it is cut into the core clock, which samples it through a synchronizer.
+The constraints in ``syn/bmcr.sdc`` define the core clock at 2,604 ps and the bit clock at 40,690 ps, and give every data port a minimum and a maximum delay. Paths between the two clocks have no hold check, and each has a maximum delay from its launching flop with the clock latency left out. Every path into the core clock and every path from a port FIFO's Gray write pointer must take less than one core period, because the write pointer can move every core cycle and the core reads a port's report two core cycles after its toggle. The other paths into the bit clock (the FIFO entries and the port's rate and channel count, which are read only after a pointer or the enable has crossed) must take less than one bit period. Synthesis and layout report the worst path of each kind. Resets are not timed before placement, because they are unbuffered until then. The word clock is timed into the bit-clock capture flop from its input delay after the falling edge of ``bclk_i``, and it is cut into the core clock, which samples it through a synchronizer.
 
 ``make synth`` runs the synthesis and writes a report with the cell count outside the macros, the multiplier count from the Yosys statistics after a coarse synthesis, the worst setup slack of each clock and the ten worst paths. The target fails when a step fails or a report section is missing, and marks a missed figure as such.
 

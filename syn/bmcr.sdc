@@ -5,8 +5,21 @@ set bit_period 40690
 create_clock -name core_clk -period $core_period [get_ports clk_i]
 create_clock -name bit_clk -period $bit_period [get_ports bclk_i]
 
-# the domains meet only through synchronizers and the port FIFOs
-set_clock_groups -asynchronous -group [get_clocks core_clk] -group [get_clocks bit_clk]
+# The domains meet only through synchronizers, the port FIFOs and words that one
+# side reads after a synchronized flag, so hold is not checked between the clocks
+# and every path between them is bounded instead. A Gray write pointer can move
+# every core cycle, so each of its bits must reach the bit-clock synchronizer
+# within one core period, or the read side could take a pointer that is half
+# moved. The FIFO entries and the rate and channel count are read only after a
+# pointer or an enable has crossed, so one bit period is enough for them. The core
+# reads a port's report two core cycles after the report's toggle, and the read
+# pointer moves at most once a bit period, so one core period covers every path
+# into the core clock.
+set_max_delay -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks bit_clk] $bit_period
+set_max_delay -ignore_clock_latency -from [get_cells -hierarchical *write_gray_q*] -to [get_clocks bit_clk] $core_period
+set_max_delay -ignore_clock_latency -from [get_clocks bit_clk] -to [get_clocks core_clk] $core_period
+set_false_path -hold -from [get_clocks core_clk] -to [get_clocks bit_clk]
+set_false_path -hold -from [get_clocks bit_clk] -to [get_clocks core_clk]
 
 # core-domain data ports
 set core_inputs [get_ports {apb_req_i* axis_req_i* time_i*}]

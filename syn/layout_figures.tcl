@@ -87,4 +87,26 @@ foreach corner [sta::corners] {
     }
   }
 }
+
+# paths between the clocks, each bounded by its maximum delay
+set crossings [list \
+  core_to_bit [get_clocks core_clk] [get_clocks bit_clk] \
+  bit_to_core [get_clocks bit_clk] [get_clocks core_clk] \
+  write_pointer [get_cells -hierarchical *write_gray_q*] [get_clocks bit_clk]]
+foreach corner [sta::corners] {
+  set corner_name [$corner name]
+  foreach {kind from to} $crossings {
+    set ends [find_timing_paths -path_delay max -corner $corner_name -from $from -to $to \
+      -group_path_count 1 -sort_by_slack]
+    if {[llength $ends] == 0} {
+      puts $out "crossing $kind $corner_name none"
+      continue
+    }
+    set end [lindex $ends 0]
+    puts $out [format "crossing %s %s %.1f %s -> %s" $kind $corner_name \
+      [get_property $end slack] \
+      [get_full_name [get_property $end startpoint]] \
+      [get_full_name [get_property $end endpoint]]]
+  }
+}
 close $out
