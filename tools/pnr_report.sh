@@ -134,8 +134,28 @@ else
   echo "NOT READ" >> "$report"
 fi
 
+section "Clock crossings"
+crossing_lines=$(grep -c '^crossing ' "$figures" 2> /dev/null)
+if [ "${crossing_lines:-0}" -ge 6 ] && ! grep -q '^crossing .* none$' "$figures"; then
+  echo "worst path of each kind under its maximum delay (syn/bmcr.sdc)" >> "$report"
+  echo "kind           corner  slack ps  verdict  start -> end" >> "$report"
+  while read -r _ kind corner slack path; do
+    if ! is_number "$slack"; then
+      fail "crossing slack not readable for $kind $corner"
+      continue
+    fi
+    judge "$(awk -v slack="$slack" 'BEGIN { print (slack >= 0) ? 1 : 0 }')"
+    printf '%-14s %-7s %9s  %-7s  %s\n' "$kind" "$corner" "$slack" "$word" "$path" >> "$report"
+  done < <(grep '^crossing ' "$figures")
+else
+  fail "crossing figures missing, or a kind without paths at some corner"
+  grep '^crossing ' "$figures" >> "$report" 2> /dev/null
+  echo "NOT READ" >> "$report"
+fi
+
 echo "layout report: $report"
-sed -n '/^Size/,$p' "$report" | grep -E 'MISSED|met\)|^(setup|hold) ' | sed 's/^/  /'
+sed -n '/^Size/,$p' "$report" | grep -E 'MISSED|met\)|^(setup|hold|core_to_bit|bit_to_core|write_pointer) ' \
+  | sed 's/^/  /'
 if [ $failures -ne 0 ]; then
   echo "pnr: $failures report sections missing or not read" >&2
   exit 1

@@ -202,6 +202,21 @@ else
   sed 's/^/  /' "$out/wclk_core.txt" >> "$report"
 fi
 
+section "Clock crossings"
+echo "worst path of each kind under its maximum delay (syn/bmcr.sdc)" >> "$report"
+for kind in core_to_bit bit_to_core write_pointer; do
+  line=$(grep -m1 '^Endpoint ' "$out/crossing_$kind.txt" 2> /dev/null)
+  slack=$(printf '%s' "$line" | sed -n 's/^Endpoint .*, slack \(-\{0,1\}[0-9.]*\), from .*$/\1/p')
+  if is_number "${slack:-x}"; then
+    verdict=$(awk -v slack="$slack" 'BEGIN { print (slack >= 0) ? "met" : "MISSED" }')
+    printf '%-13s slack %10s ps (%s), %s\n' "$kind" "$slack" "$verdict" \
+      "$(printf '%s' "$line" | sed 's/^Endpoint \(.*\), slack .*, from \(.*\)$/\2 -> \1/')" >> "$report"
+  else
+    fail "no crossing path of kind $kind"
+    echo "$kind: NOT READ" >> "$report"
+  fi
+done
+
 section "Reset recovery"
 if grep -q '^no path is found' "$out/recovery.txt" 2> /dev/null; then
   echo "not timed before placement: the constraints cut every asynchronous set and reset pin" >> "$report"

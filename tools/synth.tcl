@@ -128,6 +128,14 @@ report_checks -path_count 2000 -format end > $out/ends.txt
 report_checks -from [get_ports wclk_i] -to [get_clocks bit_clk] -path_count 1 > $out/wclk_capture.txt
 report_checks -from [get_ports wclk_i] -to [get_clocks core_clk] -path_count 1 -format end > $out/wclk_core.txt
 
+# paths between the clocks, each under its maximum delay
+report_checks -from [get_clocks core_clk] -to [get_clocks bit_clk] -path_count 1 -format end \
+  > $out/crossing_core_to_bit.txt
+report_checks -from [get_clocks bit_clk] -to [get_clocks core_clk] -path_count 1 -format end \
+  > $out/crossing_bit_to_core.txt
+report_checks -from [get_cells -hierarchical *write_gray_q*] -to [get_clocks bit_clk] -path_count 1 \
+  -format end > $out/crossing_write_pointer.txt
+
 # recovery at the flops, cut until layout buffers the resets
 report_checks -to [all_registers -async_pins] -path_count 5 -format end > $out/recovery.txt
 
