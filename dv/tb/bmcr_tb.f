@@ -5,6 +5,7 @@ dv/tests/bmcr_loops_mon.sv
 dv/tb/bmcr_tb_apb_if.sv
 dv/tb/bmcr_tb_pkg.sv
 dv/tb/bmcr_tb_monitors.sv
+dv/tb/bmcr_tb_crossing_mon.sv
 dv/tb/bmcr_tb.sv
 dv/tb/bmcr_tb_cover.sv
 dv/formal/bmcr_servo_props.sv
