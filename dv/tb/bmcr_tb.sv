@@ -1247,6 +1247,7 @@ module bmcr_tb;
   `include "dv/tests/bmcr_tests_coverage.svh"
   `include "dv/tests/bmcr_tests_sched.svh"
   `include "dv/tests/bmcr_tests_repairs.svh"
+  `include "dv/tests/bmcr_tests_crossing.svh"
 
   task automatic run_test(string name);
     bit found;
@@ -1270,6 +1271,7 @@ module bmcr_tb;
     if (!found) fork tests_coverage_run(name, found); join
     if (!found) fork tests_sched_run(name, found); join
     if (!found) fork tests_repairs_run(name, found); join
+    if (!found) fork tests_crossing_run(name, found); join
     if (!found) $fatal(1, "unknown test %s", name);
   endtask
 
