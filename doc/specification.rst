@@ -658,7 +658,7 @@ Rate estimator
      - per stream
      - status
 
-One datapath serves the four streams in turn. Each stream has a ratio integrator R, an offset O of 48 bits, the trim theta and its fill integrator T (both signed 32 bits in units of 2^-8 ns), counters of good and bad errors, a lock state and a flag that marks its next measurement as the first. A stream that is not playing as a resampled stream, including the reference, holds ``ratio_o`` at one, R, O, theta and T at zero, the counts at zero and the first flag set. A step sets the first flag of every stream.
+One datapath serves the four streams in turn. Each stream has a ratio integrator R, an offset O of 48 bits, the trim theta and its fill integrator T (both signed 32 bits in units of 2^-8 ns), counters of good and bad errors, a lock state and a flag that marks its next measurement as the first. A stream that is not playing as a resampled stream, including the reference, holds ``ratio_o`` at one, R, O, theta and T at zero, the counts and ``phase_error_o`` at zero, ``locked_o`` low and the first flag set. A step sets the first flag of every stream.
 
 A measurement of stream s is handled as follows:
 
@@ -673,7 +673,7 @@ The fill loop holds the ring at its target by giving up the presentation-time al
 
 The fill loop therefore sees one definition of fill, the one of section Scheduler, Fill: the commit index minus the read position in samples with 16 fraction bits, signed 32 bits, sampled in the first frame prepared after the commit index moved and held, so it is the fill just after the latest commit. The record takes the held sample and carries it as ``bmcr_meas_t.fill``. The stream's ``FILL`` register shows the held sample, which can be newer than the one of the last measurement. Over a packet interval the fill falls by ``PACKET_FRAMES`` from that value, so a ring held at ``FILL_TARGET`` holds ``FILL_TARGET - PACKET_FRAMES`` samples just before a packet lands.
 
-The loop state of each stream is written through clock gates (``bmcr_clock_gate``, section Wrappers) instead of a hold multiplexer per bit, one gate for each group that is written in the same cycle: the low and the high part of O, T, theta, R, the commit group (ratio offset, saturation flags, counts and lock) and ``phase_error_o``. The gates of R and of the commit group are also open while the stream is not resampled, which clears them. The enables are formed from flops and settle within half a cycle. The first flag, the deferred step and ``lock_change_o`` keep their multiplexers.
+The loop state of each stream is written through clock gates (``bmcr_clock_gate``, section Wrappers) instead of a hold multiplexer per bit, one gate for each group that is written in the same cycle: the low and the high part of O, T, theta, R, and the commit group (ratio offset, saturation flags, counts, lock and ``phase_error_o``). The gates of R and of the commit group are also open while the stream is not resampled, which clears them. The enables are formed from flops and settle within half a cycle. The first flag, the deferred step and ``lock_change_o`` keep their multiplexers.
 
 The estimator holds three measurements, one per resampled stream, and finishes each within 300 cycles, waits for the product job and the other streams included. It therefore takes every measurement as long as no stream sends its next one within 300 cycles of the last. The scheduler holds one record per stream and group and sends it on the group's report, so a stream sends at most one measurement per word-clock period (8,000 cycles). With 1-frame packets at 192 kHz a stream has four timestamps per word-clock period, and the scheduler records them one per group, so the rate loop sees at most one measurement per stream and word-clock period (48 kHz) whatever the packet size, and none is dropped as long as the timestamps do not come faster than that on average. The servo takes a measurement within 8 cycles, and ticks are at least 16 cycles apart.
 

@@ -756,7 +756,6 @@ module bmcr_rate_est
     logic theta_clk;
     logic integral_clk;
     logic commit_clk;
-    logic error_clk;
 
     bmcr_clock_gate u_offset_low_gate (
         .clk_i   (clk_i),
@@ -800,13 +799,6 @@ module bmcr_rate_est
         .clk_o   (commit_clk)
     );
 
-    bmcr_clock_gate u_error_gate (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .enable_i(commit && selected),
-        .clk_o   (error_clk)
-    );
-
     // offset, trim and fill integrator are loaded by the first measurement
     always_ff @(posedge offset_low_clk) begin
       stream_offset_low_q <= sum[HalfW-1:0];
@@ -843,6 +835,7 @@ module bmcr_rate_est
         stream_count_q          <= '0;
         stream_count_bad_q      <= 1'b0;
         stream_locked_q         <= 1'b0;
+        stream_phase_error_q    <= '0;
       end else if (!resampled[s]) begin
         stream_adjust_q         <= '0;
         stream_saturated_high_q <= 1'b0;
@@ -850,6 +843,7 @@ module bmcr_rate_est
         stream_count_q          <= '0;
         stream_count_bad_q      <= 1'b0;
         stream_locked_q         <= 1'b0;
+        stream_phase_error_q    <= '0;
       end else begin
         stream_adjust_q         <= adjust_clamped;
         stream_saturated_high_q <= exceeds && !negative;
@@ -857,6 +851,7 @@ module bmcr_rate_est
         stream_count_q          <= count_next;
         stream_count_bad_q      <= !good_q;
         stream_locked_q         <= lock_next;
+        stream_phase_error_q    <= keep_q;
       end
     end
 
@@ -885,19 +880,12 @@ module bmcr_rate_est
       end
     end
 
-    // the last error stays when the stream stops
-    always_ff @(posedge error_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        stream_phase_error_q <= '0;
-      end else begin
-        stream_phase_error_q <= keep_q;
-      end
-    end
-
     assign ratio_o[s] = {1'b0, !adjust_q[s][AdjustW-1], HalfW'(adjust_q[s])};
   end
 
-  assign locked_o      = locked_q;
+  // The lock flops clear a cycle after the stream stops being resampled, so
+  // the output is masked to drop in the same cycle as the stream's state.
+  assign locked_o      = locked_q & resampled;
   assign lock_change_o = lock_change_q;
   assign phase_error_o = phase_error_q;
 
@@ -987,6 +975,11 @@ module bmcr_rate_est
     a_ratio_one :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !$past(resampled[s]) |-> ratio_o[s] == RatioOne);
+
+    // no error shown while not resampled
+    a_error_zero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !$past(resampled[s]) |-> phase_error_o[s] == '0);
   end
 
   a_trim_clamped :
