@@ -382,8 +382,6 @@ package bmcr_loop_model_pkg;
         loop[s] = new();
         stream_ctl[s] = '0;
         status[s] = '0;
-        phase_error[s] = 0;
-        phase_error_known[s] = 0;
         measurements[s] = 0;
         trim_holds[s] = 0;
         clear_stream(s);
@@ -396,6 +394,8 @@ package bmcr_loop_model_pkg;
       theta[s] = 0;
       trim_integ[s] = 0;
       first[s] = 1;
+      phase_error[s] = 0;
+      phase_error_known[s] = 1;
     endfunction
 
     function bit resampled(int s);

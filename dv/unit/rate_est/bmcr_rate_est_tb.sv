@@ -198,7 +198,10 @@ module bmcr_rate_est_tb;
     end
   end
 
-  // outputs between events: settled value or the one before it
+  // outputs between events: settled value or the one before it, and zero lock at once and
+  // zero error from the next cycle while the stream is not resampled
+  bit resampled_before[NumStreams];
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int s = 0; s < NumStreams; s++) begin
@@ -206,6 +209,11 @@ module bmcr_rate_est_tb;
           fail($sformatf("stream %0d ratio %h, expected %h", s, ratio[s], ratio_now[s]));
         if (locked[s] !== locked_now[s] && locked[s] !== locked_before[s])
           fail($sformatf("stream %0d locked_o %b", s, locked[s]));
+        if (!model.resampled(s) && locked[s] !== 1'b0)
+          fail($sformatf("stream %0d locked_o %b while not resampled", s, locked[s]));
+        if (!model.resampled(s) && !resampled_before[s] && phase_error[s] !== '0)
+          fail($sformatf("stream %0d phase_error_o %0d while not resampled", s, phase_error[s]));
+        resampled_before[s] <= model.resampled(s);
         if (lock_change[s]) lock_pulses[s]++;
       end
     end
@@ -233,6 +241,8 @@ module bmcr_rate_est_tb;
         ) && model.phase_error_known[s] && longint'(phase_error[s]) != model.phase_error[s])
       fail($sformatf(
            "stream %0d phase_error_o %0d, expected %0d", s, phase_error[s], model.phase_error[s]));
+    if (!model.resampled(s) && phase_error[s] !== '0)
+      fail($sformatf("stream %0d phase_error_o %0d while not resampled", s, phase_error[s]));
   endtask
 
   task automatic check_all();
@@ -894,24 +904,39 @@ module bmcr_rate_est_tb;
       if (model.loop[s].lock_changes < 1) fail($sformatf("stream %0d never changed lock", s));
   endtask
 
+  // a timing jump leaves stream s with a phase error that the model knows to be large
+  task automatic disturb(int s);
+    timing_offset[s] += 2000.0 * 65536.0;
+    run_rounds(3, 1'b1);
+    if (!model.phase_error_known[s] || model.phase_error[s] < 64'sd65_536_000)
+      fail($sformatf("stream %0d has no phase error to clear, model %0d", s, model.phase_error[s]));
+  endtask
+
   // reference, not playing, step and restart
   task automatic test_status();
     real ratio_settled[NumStreams];
+    bmcr_stream_state_e stops[4];
+    stops = '{StMuted, StWaiting, StAligning, StDisabled};
     start(5);
     for (int s = 1; s < NumStreams; s++) reset_plant(s, 50.0 * PpmUnits, 0.0, 0.0);
     run_rounds(2000, 1'b1);
 
-    // stream 2 stops playing and starts again at equilibrium
-    status[2].state = StMuted;
-    apply_inputs();
-    if (ratio[2] !== RatioOne) fail("stream 2 ratio not one while muted");
-    run_rounds(5, 1'b1);
-    status[2].state = StPlaying;
-    reset_plant(2, 50.0 * PpmUnits, 7000.0 * 65536.0, 0.0);
-    apply_inputs();
-    run_rounds(3000, 1'b1);
+    // stream 2 stops playing in each way and starts again at equilibrium
+    foreach (stops[i]) begin
+      disturb(2);
+      status[2].state = stops[i];
+      apply_inputs();
+      if (ratio[2] !== RatioOne)
+        fail($sformatf("stream 2 ratio not one in state %s", stops[i].name()));
+      run_rounds(5, 1'b1);
+      status[2].state = StPlaying;
+      reset_plant(2, 50.0 * PpmUnits, 7000.0 * 65536.0, 0.0);
+      apply_inputs();
+      run_rounds(i == 3 ? 3000 : 800, 1'b1);
+    end
 
     // stream 3 becomes the reference and stream 0 is resampled
+    disturb(3);
     global_ctl.ref_select = 2'd3;
     reset_plant(0, -30.0 * PpmUnits, 100.0 * 65536.0, 0.0);
     apply_inputs();
