@@ -82,7 +82,7 @@ Rules where the specification leaves a choice
    * - differences
      - ``U - O - theta`` is formed modulo 2^48 and ``F`` exactly in 33 bits, before they are saturated or shifted
    * - stream reset
-     - a stream that is not resampled shows ``locked_o`` low from the cycle in which it stops and ``phase_error_o`` at zero from the next cycle, when its ratio state is cleared, and ``lock_change_o`` pulses when it was locked
+     - a stream that is not resampled clears its lock and ``phase_error_o`` with its ratio state, from the cycle after it stops, and pulses ``lock_change_o`` when it was locked
 
 Loop model
 ----------

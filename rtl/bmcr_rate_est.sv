@@ -883,9 +883,7 @@ module bmcr_rate_est
     assign ratio_o[s] = {1'b0, !adjust_q[s][AdjustW-1], HalfW'(adjust_q[s])};
   end
 
-  // The lock flops clear a cycle after the stream stops being resampled, so
-  // the output is masked to drop in the same cycle as the stream's state.
-  assign locked_o      = locked_q & resampled;
+  assign locked_o      = locked_q;
   assign lock_change_o = lock_change_q;
   assign phase_error_o = phase_error_q;
 

@@ -196,6 +196,12 @@ module bmcr_regs_stream
     end
   end
 
+  // The rate estimator clears the lock a cycle after the stream stops playing,
+  // so the lock is masked to read zero next to a state that is not playing.
+  logic playing;
+
+  assign playing = status_i.state == StPlaying;
+
   // page word for the read path; the counters are read from the counter array
   always_comb begin
     unique case (read_word_i)
@@ -207,7 +213,7 @@ module bmcr_regs_stream
       WordLatency: rdata_o = latency_word;
       WordEventEnable: rdata_o = event_enable_word;
       WordState: begin
-        rdata_o = ApbDataW'(status_i.state) | (ApbDataW'(locked_i) << StateLockBit) |
+        rdata_o = ApbDataW'(status_i.state) | (ApbDataW'(locked_i && playing) << StateLockBit) |
             (ApbDataW'(refusal_i) << StateRefusalLsb);
       end
       WordFill: rdata_o = status_i.fill;

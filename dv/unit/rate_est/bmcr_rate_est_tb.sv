@@ -198,8 +198,8 @@ module bmcr_rate_est_tb;
     end
   end
 
-  // outputs between events: settled value or the one before it, and zero lock at once and
-  // zero error from the next cycle while the stream is not resampled
+  // outputs between events: settled value or the one before it, and no lock and a zero error
+  // from the cycle after a stream stops being resampled
   bit resampled_before[NumStreams];
 
   always @(posedge clk) begin
@@ -209,7 +209,7 @@ module bmcr_rate_est_tb;
           fail($sformatf("stream %0d ratio %h, expected %h", s, ratio[s], ratio_now[s]));
         if (locked[s] !== locked_now[s] && locked[s] !== locked_before[s])
           fail($sformatf("stream %0d locked_o %b", s, locked[s]));
-        if (!model.resampled(s) && locked[s] !== 1'b0)
+        if (!model.resampled(s) && !resampled_before[s] && locked[s] !== 1'b0)
           fail($sformatf("stream %0d locked_o %b while not resampled", s, locked[s]));
         if (!model.resampled(s) && !resampled_before[s] && phase_error[s] !== '0)
           fail($sformatf("stream %0d phase_error_o %0d while not resampled", s, phase_error[s]));
