@@ -766,7 +766,7 @@ The partition check runs in a sequencer with one work copy of a stream configura
 
 ``FREQ_LIMIT`` is saturated at its largest value (Beatrice-MCR interface, section Registers) on its way to the servo and to the read data, while the register itself keeps what was written. At that value a word clock from a synthesizer up to 100 ppm off its nominal frequency still gives periods within the scheduler's 1/256 check (section Measurement records), the timestamps' error of up to one core cycle included, so the servo cannot drive the word clock to where no measurement returns. The longer periods of a slow word clock set the bound, which lies near 3,667 ppm.
 
-The read of a stream's ``STATE`` shows ``LOCK`` only while the stream is playing, because the rate estimator clears a stream's lock one cycle after the stream stops being resampled and the state and the lock share the word. A change of ``REF_SELECT`` needs no such mask, because it takes effect at the end of the commit write and the next access phase comes a cycle after the lock has cleared.
+The read of a stream's ``STATE`` shows ``LOCK`` only while the stream is playing, because the rate estimator clears a stream's lock one cycle after the stream stops being resampled and the state and the lock share the word. A change of ``REF_SELECT`` needs no such mask, because it takes effect at the end of the commit write and the lock has cleared before the next access phase.
 
 The twelve late, missing and discontinuity counters sit in one array with one saturating incrementer, and each counter has a pending flag for an event not yet added. In each cycle the incrementer serves one counter: a pending counter that has a new event first, then the lowest pending counter, then a new event. A counter read takes the incrementer's operand select in its access phase and serves its own counter if that one waits. A clear takes the counter's write in its access phase, sets the counter to the event of its own cycle and drops the pending flag, and no increment is served in that cycle. No event is lost while counted events come at most one in two cycles, which the ingress keeps because it decides a packet in five cycles at the fastest. An assertion checks that no counter gets an event while an earlier one still waits.
 
