@@ -658,7 +658,7 @@ Rate estimator
      - per stream
      - status
 
-One datapath serves the four streams in turn. Each stream has a ratio integrator R, an offset O of 48 bits, the trim theta and its fill integrator T (both signed 32 bits in units of 2^-8 ns), counters of good and bad errors, a lock state and a flag that marks its next measurement as the first. A stream that is not playing as a resampled stream, including the reference, holds ``ratio_o`` at one, R, O, theta and T at zero, the counts at zero and the first flag set. A step sets the first flag of every stream.
+One datapath serves the four streams in turn. Each stream has a ratio integrator R, an offset O of 48 bits, the trim theta and its fill integrator T (both signed 32 bits in units of 2^-8 ns), counters of good and bad errors, a lock state and a flag that marks its next measurement as the first. A stream that is not playing as a resampled stream, including the reference, holds ``ratio_o`` at one, R, O, theta and T at zero, the counts and ``phase_error_o`` at zero, ``locked_o`` low and the first flag set. A step sets the first flag of every stream.
 
 A measurement of stream s is handled as follows:
 
@@ -673,7 +673,7 @@ The fill loop holds the ring at its target by giving up the presentation-time al
 
 The fill loop therefore sees one definition of fill, the one of section Scheduler, Fill: the commit index minus the read position in samples with 16 fraction bits, signed 32 bits, sampled in the first frame prepared after the commit index moved and held, so it is the fill just after the latest commit. The record takes the held sample and carries it as ``bmcr_meas_t.fill``. The stream's ``FILL`` register shows the held sample, which can be newer than the one of the last measurement. Over a packet interval the fill falls by ``PACKET_FRAMES`` from that value, so a ring held at ``FILL_TARGET`` holds ``FILL_TARGET - PACKET_FRAMES`` samples just before a packet lands.
 
-The loop state of each stream is written through clock gates (``bmcr_clock_gate``, section Wrappers) instead of a hold multiplexer per bit, one gate for each group that is written in the same cycle: the low and the high part of O, T, theta, R, the commit group (ratio offset, saturation flags, counts and lock) and ``phase_error_o``. The gates of R and of the commit group are also open while the stream is not resampled, which clears them. The enables are formed from flops and settle within half a cycle. The first flag, the deferred step and ``lock_change_o`` keep their multiplexers.
+The loop state of each stream is written through clock gates (``bmcr_clock_gate``, section Wrappers) instead of a hold multiplexer per bit, one gate for each group that is written in the same cycle: the low and the high part of O, T, theta, R, and the commit group (ratio offset, saturation flags, counts, lock and ``phase_error_o``). The gates of R and of the commit group are also open while the stream is not resampled, which clears them. The enables are formed from flops and settle within half a cycle. The first flag, the deferred step and ``lock_change_o`` keep their multiplexers.
 
 The estimator holds three measurements, one per resampled stream, and finishes each within 300 cycles, waits for the product job and the other streams included. It therefore takes every measurement as long as no stream sends its next one within 300 cycles of the last. The scheduler holds one record per stream and group and sends it on the group's report, so a stream sends at most one measurement per word-clock period (8,000 cycles). With 1-frame packets at 192 kHz a stream has four timestamps per word-clock period, and the scheduler records them one per group, so the rate loop sees at most one measurement per stream and word-clock period (48 kHz) whatever the packet size, and none is dropped as long as the timestamps do not come faster than that on average. The servo takes a measurement within 8 cycles, and ticks are at least 16 cycles apart.
 
@@ -765,6 +765,8 @@ Register bits hold their value through clock gates instead of a load multiplexer
 The partition check runs in a sequencer with one work copy of a stream configuration, one accumulator and one pair of comparators. A turn takes 12 cycles: the work copy is loaded from the shadow, base + C x D is formed in six cycles by doubling and adding over the five bits of C, the partition is compared with each other stream's active partition in four cycles, and the last cycle writes the active copy from the work copy or clears the active enable. The end of every accepted partition is kept next to its active configuration for the overlap tests. A stream that the enable commit has not checked yet takes no part in them. A refusal keeps the other active fields, records the reason for ``STATE.REFUSAL`` and pulses ``restart_o`` as an accepted commit does, so the ingress and the scheduler take the disabled configuration at their next boundary. An assertion at the end of ``bmcr_regs_commit`` checks that no two enabled active partitions share a word, leaving out streams that still wait for their turn in the enable commit.
 
 ``FREQ_LIMIT`` is saturated at its largest value (Beatrice-MCR interface, section Registers) on its way to the servo and to the read data, while the register itself keeps what was written. At that value a word clock from a synthesizer up to 100 ppm off its nominal frequency still gives periods within the scheduler's 1/256 check (section Measurement records), the timestamps' error of up to one core cycle included, so the servo cannot drive the word clock to where no measurement returns. The longer periods of a slow word clock set the bound, which lies near 3,667 ppm.
+
+The read of a stream's ``STATE`` shows ``LOCK`` only while the stream is playing, because the rate estimator clears a stream's lock one cycle after the stream stops being resampled and the state and the lock share the word. A change of ``REF_SELECT`` needs no such mask, because it takes effect at the end of the commit write and the lock has cleared before the next access phase.
 
 The twelve late, missing and discontinuity counters sit in one array with one saturating incrementer, and each counter has a pending flag for an event not yet added. In each cycle the incrementer serves one counter: a pending counter that has a new event first, then the lowest pending counter, then a new event. A counter read takes the incrementer's operand select in its access phase and serves its own counter if that one waits. A clear takes the counter's write in its access phase, sets the counter to the event of its own cycle and drops the pending flag, and no increment is served in that cycle. No event is lost while counted events come at most one in two cycles, which the ingress keeps because it decides a packet in five cycles at the fastest. An assertion checks that no counter gets an event while an earlier one still waits.
 
