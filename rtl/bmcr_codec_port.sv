@@ -346,14 +346,16 @@ module bmcr_codec_port
   a_ctl_at_period_start :
   assert property (@(posedge bclk_i) disable iff (!bclk_rst_ni) !period_start_i |=> $stable(ctl_q));
 
-  // rate and channel count are taken only while the configuration is settled
+  // rate and channel count are taken only while settled, a bit clock either
+  // side of the edge that takes them. the enable is not checked here, because
+  // the synchronized enable can still be high after the core has dropped it.
+  // a core reset changes the configuration at any time, so it ends the check.
+  // verilog_format: off
   a_ctl_settled :
-  assert property (@(posedge bclk_i) disable iff (!bit_side_rst_n)
-      ctl_take |-> ctl_i.enable && $stable(
-      ctl_i.rate
-  ) && $stable(
-      ctl_i.channels
-  ));
+  assert property (@(posedge bclk_i) disable iff (!bit_side_rst_n || !rst_ni)
+      ctl_take |-> $stable(ctl_i.rate) && $stable(ctl_i.channels)
+          ##1 $stable(ctl_i.rate) && $stable(ctl_i.channels));
+  // verilog_format: on
 `endif
 
 endmodule
