@@ -771,6 +771,6 @@ The twelve late, missing and discontinuity counters sit in one array with one sa
 Wrappers
 --------
 
-``bmcr_sync`` is a two-flop synchronizer of one bit with a reset value. ``bmcr_reset_sync`` asserts its output asynchronously and releases it after two clock edges. ``bmcr_sp_ram`` has parameters ``Words`` and ``Width``, one port with ``req_i``, ``we_i``, ``addr_i``, ``wdata_i`` and ``rdata_o`` one cycle later, and no reset of its contents. Arrays over 4,096 bits map to ASAP7 macros when ``BMCR_ASAP7`` is defined: the jitter buffer to six ``fakeram7_2048x39``, the coefficient table to two by two ``fakeram7_2048x39`` and the timestamp store to one ``fakeram7_128x64``. In simulation the model starts with random contents unless ``BMCR_RAM_ZERO`` is defined, and its read data is unknown except in the cycle after a read. ``bmcr_async_fifo`` has Gray pointers, a free-entry count on the write side and synchronous flush inputs on both sides. Each side registers only its Gray pointer and decodes the binary pointer from it for the address and the count. Each entry is clocked through its own ``bmcr_clock_gate``, enabled in the push cycle, so the entry takes the data of the push cycle on the rising edge that ends it and needs no hold multiplexer. ``push_i`` must come from flops on the rising edge of the write clock and settle within half a cycle.
+``bmcr_sync`` is a two-flop synchronizer of one bit with a reset value. ``bmcr_reset_sync`` asserts its output asynchronously and releases it after two clock edges. ``bmcr_sp_ram`` has parameters ``Words`` and ``Width``, one port with ``req_i``, ``we_i``, ``addr_i``, ``wdata_i`` and ``rdata_o`` one cycle later, and no reset of its contents. Arrays over 4,096 bits map to ASAP7 macros when ``BMCR_ASAP7`` is defined: the jitter buffer to six ``fakeram7_2048x39``, the coefficient table to two by two ``fakeram7_2048x39`` and the timestamp store to one ``fakeram7_128x64``. In simulation the model starts with random contents unless ``BMCR_RAM_ZERO`` is defined, and its read data is unknown except in the cycle after a read. ``bmcr_async_fifo`` has Gray pointers, a free-entry count on the write side and synchronous flush inputs on both sides. Its pointers and their synchronizers are cleared only while ``wrst_ni`` and ``rrst_ni`` are both low. A side whose reset is low alone shows no free entry or no valid head, and its pointer holds. Each side registers only its Gray pointer and decodes the binary pointer from it for the address and the count. Each entry is clocked through its own ``bmcr_clock_gate``, enabled in the push cycle, so the entry takes the data of the push cycle on the rising edge that ends it and needs no hold multiplexer. ``push_i`` must come from flops on the rising edge of the write clock and settle within half a cycle.
 
 ``bmcr_clock_gate`` passes a rising edge of ``clk_i`` to ``clk_o`` when ``enable_i`` was high in the cycle that the edge ends. Its generic model holds the enable in a flop on the falling edge, which changes only while the clock is low, so the gated clock cannot glitch. The gate is held open while ``rst_ni`` is low, so the flops behind it see clock edges during reset and leave it with their reset values whatever state they started in. With ``BMCR_ASAP7_CLOCK_GATE`` defined it is the library's integrated clock gate ``ICGx1_ASAP7_75t_R`` with its test enable low. ``bmcr_toggle_sync`` carries a pulse to another clock domain as a toggle through ``bmcr_sync``, and its pulses must be far enough apart for each toggle to cross before the next.

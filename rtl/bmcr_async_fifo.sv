@@ -21,7 +21,9 @@ module bmcr_async_fifo #(
 
   // a flush never moves a pointer by more than one, because its gray code
   // crosses to the other side: the write flush refuses pushes and the read
-  // flush drops one entry a cycle until the fifo is empty
+  // flush drops one entry a cycle until the fifo is empty. for the same reason
+  // the pointers and their synchronizers are cleared only while both sides are
+  // in reset, and a side in reset alone only stops.
 
   function automatic logic [CountW-1:0] to_gray(logic [CountW-1:0] binary);
     return binary ^ (binary >> 1);
@@ -54,6 +56,9 @@ module bmcr_async_fifo #(
   logic  [CountW-1:0] write_gray_sync;
   logic               read_nonempty;
   logic               pop;
+  logic               both_rst_n;
+
+  assign both_rst_n = wrst_ni | rrst_ni;
 
   // write side
   assign write_bin = to_binary(write_gray_q);
@@ -64,12 +69,16 @@ module bmcr_async_fifo #(
   always_ff @(posedge wclk_i or negedge wrst_ni) begin
     if (!wrst_ni) begin
       write_live_q <= 1'b0;
-      write_gray_q <= '0;
     end else begin
       write_live_q <= 1'b1;
-      if (push) begin
-        write_gray_q <= to_gray(write_bin + 1'b1);
-      end
+    end
+  end
+
+  always_ff @(posedge wclk_i or negedge both_rst_n) begin
+    if (!both_rst_n) begin
+      write_gray_q <= '0;
+    end else if (push) begin
+      write_gray_q <= to_gray(write_bin + 1'b1);
     end
   end
 
@@ -87,7 +96,7 @@ module bmcr_async_fifo #(
 
     bmcr_clock_gate u_gate (
         .clk_i   (wclk_i),
-        .rst_ni  (wrst_ni),
+        .rst_ni  (both_rst_n),
         .enable_i(writes[e]),
         .clk_o   (entry_clk)
     );
@@ -102,7 +111,7 @@ module bmcr_async_fifo #(
   for (genvar b = 0; b < CountW; b++) begin : g_read_sync
     bmcr_sync u_sync (
         .clk_i (wclk_i),
-        .rst_ni(wrst_ni),
+        .rst_ni(both_rst_n),
         .d_i   (read_gray_q[b]),
         .q_o   (read_gray_sync[b])
     );
@@ -118,19 +127,23 @@ module bmcr_async_fifo #(
   always_ff @(posedge rclk_i or negedge rrst_ni) begin
     if (!rrst_ni) begin
       read_live_q <= 1'b0;
-      read_gray_q <= '0;
     end else begin
       read_live_q <= 1'b1;
-      if (pop) begin
-        read_gray_q <= to_gray(read_bin + 1'b1);
-      end
+    end
+  end
+
+  always_ff @(posedge rclk_i or negedge both_rst_n) begin
+    if (!both_rst_n) begin
+      read_gray_q <= '0;
+    end else if (pop) begin
+      read_gray_q <= to_gray(read_bin + 1'b1);
     end
   end
 
   for (genvar b = 0; b < CountW; b++) begin : g_write_sync
     bmcr_sync u_sync (
         .clk_i (rclk_i),
-        .rst_ni(rrst_ni),
+        .rst_ni(both_rst_n),
         .d_i   (write_gray_q[b]),
         .q_o   (write_gray_sync[b])
     );

@@ -4,26 +4,34 @@ module bmcr_async_fifo_formal #(
     localparam int unsigned CountW = $clog2(Depth) + 1
 ) (
     input  logic              wclk_i,
+    input  logic              wrst_release_i,
     input  logic              push_i,
     input  logic [ Width-1:0] wdata_i,
     output logic [CountW-1:0] space_o,
     input  logic              rclk_i,
+    input  logic              rrst_release_i,
     input  logic              pop_i,
     output logic              rvalid_o,
     output logic [ Width-1:0] rdata_o
 );
 
-  // both sides leave reset once, at the first write clock edge
-  logic started_q = 1'b0;
+  // each side enters and leaves reset on its own clock, whenever the solver
+  // chooses, and both start in reset
+  logic wrst_q = 1'b0;
+  logic rrst_q = 1'b0;
   logic wrst_ni;
   logic rrst_ni;
 
   always_ff @(posedge wclk_i) begin
-    started_q <= 1'b1;
+    wrst_q <= wrst_release_i;
   end
 
-  assign wrst_ni = started_q;
-  assign rrst_ni = started_q;
+  always_ff @(posedge rclk_i) begin
+    rrst_q <= rrst_release_i;
+  end
+
+  assign wrst_ni = wrst_q;
+  assign rrst_ni = rrst_q;
 
   // the writer drives push and data from rising-edge flops, as the scheduler does
   logic             push_q = 1'b0;

@@ -24,14 +24,18 @@ module bmcr_async_fifo_props #(
   logic              push;
   logic              pop;
   logic [ Width-1:0] expected;
+  logic              both_rst_n;
+
+  // the queue empties only while both sides are in reset
+  assign both_rst_n = wrst_ni | rrst_ni;
 
   assign push = push_i && (space_o != '0);
   assign pop  = pop_i && rvalid_o;
   assign held = push_count_q - pop_count_q;
   assign expected = shadow_q[pop_count_q[TrackW-2:0]];
 
-  always_ff @(posedge wclk_i or negedge wrst_ni) begin
-    if (!wrst_ni) begin
+  always_ff @(posedge wclk_i or negedge both_rst_n) begin
+    if (!both_rst_n) begin
       push_count_q <= '0;
     end else if (push) begin
       push_count_q <= push_count_q + 1'b1;
@@ -44,8 +48,8 @@ module bmcr_async_fifo_props #(
     end
   end
 
-  always_ff @(posedge rclk_i or negedge rrst_ni) begin
-    if (!rrst_ni) begin
+  always_ff @(posedge rclk_i or negedge both_rst_n) begin
+    if (!both_rst_n) begin
       pop_count_q <= '0;
     end else if (pop) begin
       pop_count_q <= pop_count_q + 1'b1;

@@ -25,6 +25,8 @@ module bmcr_formal_tb;
   end
 
   // asynchronous fifo, core side fast and read side slow, then the other way round
+  logic       fifo_wrst_release;
+  logic       fifo_rrst_release;
   logic       fifo_push;
   logic [1:0] fifo_wdata;
   logic [2:0] fifo_space;
@@ -34,14 +36,16 @@ module bmcr_formal_tb;
   int unsigned fifo_pops;
 
   bmcr_async_fifo_formal u_fifo (
-      .wclk_i  (clk),
-      .push_i  (fifo_push),
-      .wdata_i (fifo_wdata),
-      .space_o (fifo_space),
-      .rclk_i  (slow_clk),
-      .pop_i   (fifo_pop),
-      .rvalid_o(fifo_rvalid),
-      .rdata_o (fifo_rdata)
+      .wclk_i        (clk),
+      .wrst_release_i(fifo_wrst_release),
+      .push_i        (fifo_push),
+      .wdata_i       (fifo_wdata),
+      .space_o       (fifo_space),
+      .rclk_i        (slow_clk),
+      .rrst_release_i(fifo_rrst_release),
+      .pop_i         (fifo_pop),
+      .rvalid_o      (fifo_rvalid),
+      .rdata_o       (fifo_rdata)
   );
 
   // toggle synchronizer
@@ -166,9 +170,20 @@ module bmcr_formal_tb;
     if (result_valid) results++;
   end
 
+  // each side of the fifo is now and then reset on its own for a few cycles
+  function automatic int unsigned next_hold(int unsigned hold, int unsigned odds);
+    if (hold != 0) return hold - 1;
+    if (($urandom() % odds) == 0) return 1 + $urandom() % 20;
+    return 0;
+  endfunction
+
   task automatic drive_fast();
+    int unsigned hold;
+    hold = 0;
     forever begin
       @(negedge clk);
+      hold = next_hold(hold, 3000);
+      fifo_wrst_release <= hold == 0;
       fifo_push <= (fifo_space != '0) && (($urandom() % 3) != 0);
       fifo_wdata <= 2'($urandom());
 
@@ -206,9 +221,13 @@ module bmcr_formal_tb;
 
   task automatic drive_slow();
     int unsigned quiet;
+    int unsigned hold;
     quiet = 0;
+    hold = 0;
     forever begin
       @(negedge slow_clk);
+      hold = next_hold(hold, 1000);
+      fifo_rrst_release <= hold == 0;
       fifo_pop <= fifo_rvalid && (($urandom() % 3) != 0);
       // a pulse only once the last one has had time to cross
       if (toggle_pulse) begin
@@ -235,7 +254,7 @@ module bmcr_formal_tb;
       slow_half_ns = swap;
     end
     cycles = 40000;
-    {fifo_push, fifo_wdata, fifo_pop, toggle_pulse} = '0;
+    {fifo_wrst_release, fifo_rrst_release, fifo_push, fifo_wdata, fifo_pop, toggle_pulse} = '0;
     {fifo_pushed, wr_taken, tap_taken, job_taken, prod_taken, coef_taken} = '0;
     {bypass_valid, bypass_addr, wr_valid, wr, tap_valid, tap_addr} = '0;
     {job_valid, job, tap_rd_ready, jb_rdata, prod_valid, prod, coef_req_valid, coef_req} = '0;
