@@ -696,7 +696,7 @@ Codec port and framer
    * - ``live_o``
      - out
      - core
-     - the bit-clock side is out of reset
+     - both sides of the port are out of reset
    * - ``report_valid_o``, ``report_o``
      - out
      - core
@@ -718,14 +718,16 @@ Codec port and framer
      - bit clock, falling edge
      - TDM outputs
 
-The FIFO holds 16 entries of ``bmcr_fifo_entry_t`` with Gray-coded pointers through ``bmcr_sync``. Both pointers are reset while either domain is in reset. A slot's sample is sent straight from the head of the FIFO, which is popped after the sample's last bit. The port keeps an expected tag, zero after reset. At a period start:
+The FIFO holds 16 entries of ``bmcr_fifo_entry_t`` with Gray-coded pointers through ``bmcr_sync``. A slot's sample is sent straight from the head of the FIFO, which is popped after the sample's last bit. The port keeps an expected tag, zero after reset. At a period start:
 
 * if the head entry has ``group_start`` set and the expected tag, the group starts: the entry plays in slot 0 of frame 0, the report carries the tag, and the expected tag moves on,
 * otherwise the period plays zero, the report carries the expected tag with ``missed`` set, and the expected tag moves on.
 
 At each later used slot of a started group the head must be a non-start entry, which is played and popped. Otherwise the slot and the rest of the group play zero. A period cut plays the rest of a started group as zero, and gives no report and leaves the expected tag. While a group plays zero, whether missed or cut short, and once its last used slot has been sent, the port pops and discards every entry that is not a group start with the expected tag. The report of a period start also carries ``underrun`` if the previous group had a slot that played zero after its start, a cut included. A cut after the last used slot was sent is no underrun. The bit-clock side holds the report stable from one period start to the next and toggles a flag, which the core side synchronizes.
 
-A disabled port empties its FIFO through the read flush, so no group left from before the disable plays when it is enabled again. It sends no report and drives frame syncs for its rate with zero data. Only the enable of ``ctl_i`` crosses through a synchronizer, reset with the bit-clock side of the port. At each period start the bit-clock side takes the synchronized enable, and at the period start that enables the port it also takes rate and channel count as they stand. Rate and channel count change only while the port is disabled and at least two word-clock periods before it is enabled again, so they are stable when they are taken. A reset of the core domain alone clears the synchronized enable at once, and the port keeps its rate.
+A disabled port empties its FIFO through the read flush, so no group left from before the disable plays when it is enabled again. It sends no report and drives frame syncs for its rate with zero data. Only the enable of ``ctl_i`` crosses through a synchronizer, reset with the bit-clock side of the port. At each period start the bit-clock side takes the synchronized enable, and at the period start that enables the port it also takes rate and channel count as they stand. Rate and channel count change only while the port is disabled and at least two word-clock periods before it is enabled again, so they are stable when they are taken. A reset of the core domain alone clears the synchronized enable within three bit clocks, and the port keeps its rate. A core reset that falls within a bit clock of the period start that enables a port can change rate and channel count while they are taken, and the port then keeps what it took until it is enabled again.
+
+Each side of a port has its own reset and learns of the other domain's reset only through a ``bmcr_sync``, so it enters reset on an edge of its own clock. The core side is reset by the core reset, and by the bit-clock side's reset two to three core cycles after that side enters it. The bit-clock side is reset by the bit-clock reset, and by a core reset two to three bit clocks after it starts. A core reset holds the core side in reset until the core has seen the bit-clock side in reset, so a core reset of any length restarts both sides. Each side leaves reset two edges of its own clock after it has seen both resets end, the core side after the bit-clock side. ``live_o``, ``space_o`` and ``report_valid_o`` fall on the core clock edge that takes the synchronized bit-clock reset and rise only after the core side has left reset, so a bit-clock reset changes them only on rising edges of ``clk_i``. The FIFO pointers with their synchronizers, both ends of the report toggle and the held report are cleared only while both sides are in reset, because their values cross to the other side. A side that is in reset while the other is not only stops.
 
 Registers
 ---------

@@ -40,25 +40,61 @@ module bmcr_codec_port
   } group_state_e;
 
   // resets
-  // each side stays in reset while either domain is, so that both fifo
-  // pointers and both ends of the report toggle are cleared together
-  logic both_rst_n;
+  // the core side sees a bit-clock reset, and the bit side a core reset, only
+  // through a synchronizer, so each side enters reset on its own clock edge.
+  // a core reset holds the core side until the bit side has been in reset, so
+  // that a short core reset still restarts both. the fifo pointers and the
+  // report toggle are cleared only while both sides are in reset, because
+  // their values cross to the other side.
+  logic bit_live_sync;
+  logic bit_release_q;
+  logic core_ready;
   logic core_side_rst_n;
+  logic core_live_sync;
   logic bit_side_rst_n;
+  logic both_rst_n;
 
-  assign both_rst_n = rst_ni & bclk_rst_ni;
+  bmcr_sync #(
+      .ResetValue(1'b1)
+  ) u_bit_live_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (bit_side_rst_n),
+      .q_o   (bit_live_sync)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bit_release_q <= 1'b0;
+    end else if (!bit_live_sync) begin
+      bit_release_q <= 1'b1;
+    end
+  end
+
+  assign core_ready = bit_release_q && bit_live_sync;
 
   bmcr_reset_sync u_core_side_reset (
       .clk_i (clk_i),
-      .rst_ni(both_rst_n),
+      .rst_ni(rst_ni & core_ready),
       .rst_no(core_side_rst_n)
+  );
+
+  bmcr_sync #(
+      .ResetValue(1'b1)
+  ) u_core_live_sync (
+      .clk_i (bclk_i),
+      .rst_ni(bclk_rst_ni),
+      .d_i   (bit_release_q),
+      .q_o   (core_live_sync)
   );
 
   bmcr_reset_sync u_bit_side_reset (
       .clk_i (bclk_i),
-      .rst_ni(both_rst_n),
+      .rst_ni(bclk_rst_ni & core_live_sync),
       .rst_no(bit_side_rst_n)
   );
+
+  assign both_rst_n = core_side_rst_n | bit_side_rst_n;
 
   // fifo
   // a disabled port empties its fifo, so no group left from before the
@@ -74,7 +110,7 @@ module bmcr_codec_port
   ) u_fifo (
       .wclk_i  (clk_i),
       .wrst_ni (core_side_rst_n),
-      .wflush_i(1'b0),
+      .wflush_i(!core_ready),
       .push_i  (push_i),
       .wdata_i (entry_i),
       .space_o (space_o),
@@ -99,18 +135,24 @@ module bmcr_codec_port
     end
   end
 
+  logic report_pulse;
+
   bmcr_toggle_sync u_report_sync (
       .source_clk_i (bclk_i),
-      .source_rst_ni(bit_side_rst_n),
+      .source_rst_ni(both_rst_n),
       .pulse_i      (report_send),
       .dest_clk_i   (clk_i),
-      .dest_rst_ni  (core_side_rst_n),
-      .pulse_o      (report_valid_o)
+      .dest_rst_ni  (both_rst_n),
+      .pulse_o      (report_pulse)
   );
 
-  // the report is read straight from the bit-clock side, which holds it from
-  // one period start to the next, well past the crossing of its toggle
-  assign live_o   = live_q;
+  // the scheduler sees the port leave on the clock edge that takes the
+  // synchronized bit-clock reset, before the core side reset clears the flops
+  // behind these outputs. the report is read straight from the bit-clock side,
+  // which holds it from one period start to the next, well past the crossing
+  // of its toggle.
+  assign live_o = live_q && core_ready;
+  assign report_valid_o = report_pulse && core_ready;
   assign report_o = report_q;
 
   // configuration capture
@@ -266,16 +308,23 @@ module bmcr_codec_port
 
   always_ff @(posedge bclk_i or negedge bit_side_rst_n) begin
     if (!bit_side_rst_n) begin
-      state_q  <= GroupIdle;
-      tag_q    <= '0;
-      cut_q    <= 1'b0;
-      hold_q   <= 1'b0;
+      state_q <= GroupIdle;
+      tag_q   <= '0;
+      cut_q   <= 1'b0;
+      hold_q  <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      tag_q   <= tag_d;
+      cut_q   <= cut_d;
+      hold_q  <= hold_d;
+    end
+  end
+
+  // the core side can still read the report while a bit-clock reset crosses
+  always_ff @(posedge bclk_i or negedge both_rst_n) begin
+    if (!both_rst_n) begin
       report_q <= '0;
     end else begin
-      state_q  <= state_d;
-      tag_q    <= tag_d;
-      cut_q    <= cut_d;
-      hold_q   <= hold_d;
       report_q <= report_d;
     end
   end
