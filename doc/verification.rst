@@ -315,8 +315,8 @@ Formal proofs
      - in the simulator
    * - ``async_fifo``
      - port FIFO, 4 entries of 2 bits, two free clocks
-     - nothing lost or duplicated and order kept (each popped entry equals the pushed entry of the same count), never read while empty, never written past full
-     - no flush, and no reset after the start
+     - nothing lost or duplicated and order kept (each popped entry equals the pushed entry of the same count, the counts restarting while both sides are in reset), never read while empty, never written past full
+     - no flush, and each side's reset taken and released on an edge of its own clock
      - unbounded (PDR)
      - ``formal_props``, ``formal_props_swapped``
    * - ``toggle_sync``
