@@ -133,6 +133,8 @@ module bmcr_sched_play
   logic is_ref_q;
   logic realign_q;
   logic ramp_q;
+  logic ref_last_q;
+  logic ref_owed_q;
   logic [SettleW-1:0] settle_q;
   logic align_sent_q;
   localparam int unsigned StepW = RatioW - PosFracW + 1;
@@ -190,8 +192,11 @@ module bmcr_sched_play
   logic head_ready;
   logic rate_change;
   logic ref_change;
+  logic ref_due;
+  logic ref_take;
   logic role_pending;
   logic ramp_busy;
+  logic role_ready;
   logic role_due;
   logic start_ready;
   logic report_keep;
@@ -218,7 +223,8 @@ module bmcr_sched_play
   assign ref_change   = is_ref_q != is_ref_i;
   assign role_pending = ref_change || realign_q;
   assign ramp_busy    = (state_q == StPlaying) && (shift_q != ShiftMute);
-  assign role_due     = !group_active_q && (role_pending ? !(ramp_q && ramp_busy) : ramp_q);
+  assign role_ready   = role_pending ? !(ramp_q && ramp_busy) : ramp_q;
+  assign role_due     = !group_active_q && (ref_due || role_ready);
   assign start_ready  = pub_i.active && !need_inactive_q;
   assign report_keep  = group_active_q && (group_tag_q == report_i.tag) && !report_i.missed;
   assign issue_last   = (channel_q + 1'b1) >= group_channels_q;
@@ -336,6 +342,24 @@ module bmcr_sched_play
     end
   end
 
+  // a new selection is announced at the first group boundary in any playout state, before a
+  // ramp down, so the servo drops its lock at once
+  assign ref_due  = is_ref_i && (ref_owed_q || !ref_last_q);
+  assign ref_take = (idle_action == IdleRole) && ref_due;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      // set, so that the selection out of reset is not taken for a change
+      ref_last_q   <= 1'b1;
+      ref_owed_q   <= 1'b0;
+      ref_change_o <= 1'b0;
+    end else begin
+      ref_last_q   <= is_ref_i;
+      ref_owed_q   <= ref_due && !ref_take;
+      ref_change_o <= ref_take;
+    end
+  end
+
   // skip accounting
   always_comb begin
     skip_add_report = '0;
@@ -377,7 +401,6 @@ module bmcr_sched_play
       is_ref_q <= 1'b0;
       realign_q <= 1'b0;
       ramp_q <= 1'b0;
-      ref_change_o <= 1'b0;
       settle_q <= '0;
       align_sent_q <= 1'b0;
       step_q <= '0;
@@ -390,7 +413,6 @@ module bmcr_sched_play
       pop_o <= 1'b0;
     end else begin
       pop_o <= 1'b0;
-      ref_change_o <= 1'b0;
       if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;
       end
@@ -462,7 +484,6 @@ module bmcr_sched_play
                   is_ref_q <= 1'b1;
                   realign_q <= 1'b0;
                   ramp_q <= 1'b0;
-                  ref_change_o <= state_q != StDisabled;
                   if ((state_q == StPlaying) || (state_q == StMuted)) begin
                     state_q <= StAligning;
                   end
@@ -819,6 +840,16 @@ module bmcr_sched_play
 
   a_bypass_silent :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (is_ref_q && !role_last_q) |-> !audible_q);
+
+  // one announcement per change of selection, made between groups
+  a_ref_change_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ref_change_o |=> !ref_change_o until (is_ref_i && !ref_last_q));
+
+  a_ref_change_boundary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_change_o |-> $past(
+      (frame_q == FrIdle) && !group_active_q
+  ));
 
   a_align_silent :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == StAligning) |-> !audible_q);
