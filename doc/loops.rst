@@ -8,7 +8,7 @@ Servo implementation
 
 The servo has one 34-bit adder, one arithmetic right shifter of the fresh error and one comparator, which a sequencer steps through two jobs: the commit of a measurement and the tick. A measurement is reduced at the ports to ``departure - due`` in two 32-bit halves and a borrow. The commit subtracts ``CODEC_LATENCY << 16`` as a low and a high step, saturates E, compares its magnitude with half a frame and then updates ``phase_error_o`` and either keeps E as the fresh measurement or, while the servo is unlocked and the magnitude exceeds half a frame, discards it with a pulse on ``realign_o``. The tick forms P, ``I + P`` with I before the update, D and the anti-windup gate, ``I + D``, the clamped integrator, ``I + P`` with the new integrator and its clamp and the gear-change sum in eight cycles and writes the loop state in the ninth. In that cycle the comparator holds the gear-change sum against the limit, which with the saturation flags of the update decides the hand-over at an unlock, and a tick without a measurement compares its n with the registered n of the last update to decide whether the word drops its proportional term. The shifts scaled to the measurement interval are registered every cycle from the gain registers, the lock state and the count of ticks without a measurement, and the first shift of a tick comes one cycle after it starts, so it sees a lock dropped in that cycle. The adder selects and the comparator's bound selects are registered from the next state, work has an operand select of its own, and the adder selects its upper half by the carry out of its lower half, so that no state decode and no full-width ripple sits in one cycle. The rate estimator takes the same adder, comparator and E saturation from its own instance of ``bmcr_loop_alu``, and both units count their lock runs in ``bmcr_lock_runs``. The estimator's operand selects are one-hot flops decoded from the next state. The clamps use the registered ``FREQ_LIMIT`` and its negation, so they take no adder cycle.
 
-The jobs run in the order in which their events reached the ports, and a measurement goes first when both came in the same cycle. A tick takes the steps that arrived up to its own cycle. A reference change drops the lock at once unless a tick is waiting or running, and then after that tick.
+The jobs run in the order in which their events reached the ports, and a measurement goes first when both came in the same cycle. A tick takes the steps that arrived up to its own cycle. A reference change drops the lock at once unless a tick is waiting or running, and then after that tick. At the same point it drops the fresh measurement and a measurement that is waiting or being committed, which then changes neither ``phase_error_o`` nor ``realign_o``, because these measurements belong to the old reference.
 
 .. list-table::
    :header-rows: 1

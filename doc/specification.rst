@@ -617,7 +617,7 @@ At each tick, in this order:
 
 Lock is thus qualified over elapsed time. A run of ``LOCK_COUNT`` ticks spans ``LOCK_COUNT`` x 125 us whatever the packet interval, and it contains at least one measurement because it starts with one. With one measurement per tick (125 us packets) it is ``LOCK_COUNT`` good errors in a row. With 1 ms packets and the default ``LOCK_COUNT`` of 16 the servo locks at the third good error in a row.
 
-While the global enable is low the servo holds I, Y and the counts at zero, stays unlocked and issues no words. ``ref_change_i`` drops the lock, ends both runs and keeps I. A lock after a step, holdover, a realignment or a change of reference therefore needs a full good run on the new timing. ``lock_change_o`` pulses on every change of ``locked_o``, and ``phase_error_o`` is the last E.
+While the global enable is low the servo holds I, Y and the counts at zero, stays unlocked and issues no words. ``ref_change_i`` drops the lock, ends both runs, discards the fresh measurement and any measurement that has arrived but is not yet committed, and keeps I. A lock after a step, holdover, a realignment or a change of reference therefore needs a full good run on the new timing. ``lock_change_o`` pulses on every change of ``locked_o``, and ``phase_error_o`` is the last E.
 
 Rate estimator
 --------------

@@ -106,7 +106,7 @@ Tests
    * - ``ref_switch_old_ramps``
      - change of reference from a reference with 500 us of latency, so fewer than 32 plus ``PACKET_FRAMES`` samples lie ahead of its read index, to a resampled stream. Its talker sends random samples between 2^20 and 2^22, so every frame at a mute shift of 23 or more is silent and the group that restarts it hits ``cover_ref_change_ramp``. Read back from the codec log, the old reference plays its own samples at full level for at most 20 frames after the commit, then 24 frames one mute step apart down to silence, then a ramp from shift 24 whose first audible frame, and the one after it, are the resampler's outputs at a whole x, muted. Each later frame is one step louder at the read position that the position tracker finds about one sample on, since the ratio can move during the ramp. From full level on the tracker follows it with no slip, ``FILL`` lies within 8 samples of the target after its first measurement, the new reference relocks and plays every sample, and neither stream sets an event
    * - ``ref_switch_200ppm``
-     - change of reference from a talker at -100 ppm to a resampled stream whose talker runs at +100 ppm, committed at the moment that puts the first measurement of the new reference within ``LOCK_THRESHOLD``. The servo's runs are replayed from the ticks and measurements at its ports with both runs ended at ``ref_change_i``, and ``locked_o`` must rise within 20 cycles after the tick at which that good run reaches ``LOCK_COUNT``, never before. After lock every sample of the new reference leaves within +/-100 ns of its due time plus ``CODEC_LATENCY`` for 10 ms, and none is skipped or repeated
+     - change of reference from a talker at -100 ppm to a resampled stream whose talker runs at +100 ppm, committed at the moment that puts the first measurement of the new reference within ``LOCK_THRESHOLD``. The servo's runs are replayed from the ticks and measurements at its ports with both runs ended and the fresh measurement dropped at ``ref_change_i``, and ``locked_o`` must rise within 20 cycles after the tick at which that good run reaches ``LOCK_COUNT``, never before. After lock every sample of the new reference leaves within +/-100 ns of its due time plus ``CODEC_LATENCY`` for 10 ms, and none is skipped or repeated
    * - ``wclk_half_glitch``
      - word-clock edges at 0, 256 and 512 bit clocks on a locked 2-channel reference, once after a wrap (the edge at 0 held low, so the count wraps there) and once after an edge. By the interface's period rule the edge at 256 cuts the period after the wrap and starts one after the edge, and the edge at 512 starts one in both cases. Every frame of the reference from one period before the edge at 0 to bit 1,536 must start at the rule's bit with the rule's length and play silence or the rule's index, and ``PORT_UNDERRUN`` and ``GROUP_MISSED`` stay clear, because the group is sent by bit 64
    * - ``glitch_period``

@@ -137,6 +137,7 @@ module bmcr_servo
   logic tick_ahead_q;
   logic step_pending_q;
   logic change_pending_q;
+  logic change_now;
   logic commit_stale_q;
 
   // sequence
@@ -213,7 +214,8 @@ module bmcr_servo
   end
 
   // a measurement that arrives while the one before it is being computed
-  // replaces it
+  // replaces it. A change of reference drops the measurements that came before
+  // it, since they belong to the old reference.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       meas_pending_q <= 1'b0;
@@ -224,12 +226,12 @@ module bmcr_servo
     end else begin
       if (ref_meas_valid_i) begin
         meas_pending_q <= 1'b1;
-      end else if (start_commit) begin
+      end else if (start_commit || change_now) begin
         meas_pending_q <= 1'b0;
       end
       if (start_commit) begin
-        commit_stale_q <= 1'b0;
-      end else if (ref_meas_valid_i && committing) begin
+        commit_stale_q <= change_now;
+      end else if ((ref_meas_valid_i || change_now) && committing) begin
         commit_stale_q <= 1'b1;
       end
     end
@@ -527,8 +529,6 @@ module bmcr_servo
   assign handover_keep = locked_q && (saturated_high_q || saturated_low_q || exceeds);
 
   // reference changes that meet a tick wait for its end
-  logic change_now;
-
   assign change_now = (ref_change_i || change_pending_q) && !tick_pending_q && !ticking;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -634,7 +634,7 @@ module bmcr_servo
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fresh_q <= 1'b0;
-    end else if (!enable) begin
+    end else if (!enable || change_now) begin
       fresh_q <= 1'b0;
     end else if (meas_commit && !meas_beyond) begin
       fresh_q <= 1'b1;
@@ -786,6 +786,12 @@ module bmcr_servo
 
   a_commit_outside_tick :
   assert property (@(posedge clk_i) disable iff (!rst_ni) meas_commit |-> !tick_write);
+
+  // no measurement from before a change of reference reaches a later tick
+  a_change_drops_measurements :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      change_now && enable && !ref_meas_valid_i
+      |=> !fresh_q && !meas_pending_q && (!committing || commit_stale_q));
 
   a_quiet_when_disabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

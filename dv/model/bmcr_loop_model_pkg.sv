@@ -258,6 +258,7 @@ package bmcr_loop_model_pkg;
 
     function void ref_change();
       if (!global_ctl.enable) return;
+      fresh = 0;
       loop.set_lock(0);
       loop.clear_counts();
     endfunction

@@ -771,8 +771,9 @@ function automatic real loops_wrap(real value, real period);
 endfunction
 
 // The servo's runs replayed from the ticks and records at its ports by the rules of the
-// Beatrice-MCR unit specification, section Media clock servo, with both runs ended at the change
-// of reference and the servo unlocked after it. Returns the time of the tick at which the good
+// Beatrice-MCR unit specification, section Media clock servo, with both runs ended and the
+// measurement held from before it dropped at the change of reference, and the servo unlocked
+// after it. Returns the time of the tick at which the good
 // run reaches LOCK_COUNT at a good error, or zero when none does.
 function automatic realtime loops_expected_lock(realtime changed, output int unsigned ticks_after,
                                                 output int unsigned records_after,
@@ -809,6 +810,7 @@ function automatic realtime loops_expected_lock(realtime changed, output int uns
       cursor++;
       if (!after && record.at > changed) begin
         after = 1'b1;
+        fresh = 1'b0;
         good = 0;
         bad = 0;
       end
@@ -826,6 +828,7 @@ function automatic realtime loops_expected_lock(realtime changed, output int uns
     end
     if (!after && changed < tick_at) begin
       after = 1'b1;
+      fresh = 1'b0;
       good = 0;
       bad = 0;
     end

@@ -892,6 +892,42 @@ module bmcr_servo_tb;
     run_ticks(600);
   endtask
 
+  // a measurement taken before a change of reference starts no run after it, so the lock needs
+  // LOCK_COUNT good errors measured after the change
+  task automatic test_ref_change();
+    bmcr_loop_ctl_t value;
+    start(5);
+    value = default_loop();
+    value.lock_threshold = 32'd1000;
+    value.unlock_threshold = 32'd5000;
+    value.lock_count = 8'd4;
+    value.holdover_ticks = 16'd200;
+    set_loop(value);
+    repeat (4) open_update(100);
+    expect_lock(1, "four good errors");
+
+    // the fresh measurement is still waiting for its tick at the change
+    idle(MeasOffset);
+    send_meas(100);
+    idle(8);
+    send_ref_change();
+    expect_lock(0, "a change of reference");
+    repeat (3) idle_tick();
+    open_update(100);
+    expect_lock(0, "the first good error after the change, with a measurement before it");
+    repeat (2) open_update(-100);
+    expect_lock(0, "three good errors after the change");
+    open_update(100);
+    expect_lock(1, "four good errors after the change");
+
+    // the same with the change during the tick interval before any measurement
+    send_ref_change();
+    repeat (3) open_update(100);
+    expect_lock(0, "three good errors after the second change");
+    open_update(100);
+    expect_lock(1, "four good errors after the second change");
+  endtask
+
   task automatic test_realign();
     longint half;
     bmcr_loop_ctl_t value;
@@ -1171,6 +1207,7 @@ module bmcr_servo_tb;
       "unit_servo_holdover": fork test_holdover(); join
       "unit_servo_step": fork test_step(); join
       "unit_servo_realign": fork test_realign(); join
+      "unit_servo_ref_change": fork test_ref_change(); join
       "unit_servo_clamp": fork test_clamp(); join
       "unit_servo_enable": fork test_enable(); join
       "unit_servo_reset": fork test_reset(); join
