@@ -148,7 +148,7 @@ Tests
    * - ``freq_limit_max``, ``freq_limit_max_minus``
      - ``FREQ_LIMIT`` written far above its largest value, with a reference talker 4,500 ppm fast or slow. The register reads as its largest value after whole-word and single-lane writes, the frequency word reaches that value and never passes it, and over 20 ms with the servo at the limit at least 100 reference measurements return and the servo never enters holdover
    * - ``unit_servo_*``
-     - bit-exact frequency words, responses against linear loop theory for 125 us and 1 ms measurement periods, lock qualified over ticks with measurements at any spacing (``unit_servo_lock_ticks``), lock time from 100 ppm at 125 us and 1 ms measurement periods, holdover, steps, realignment, clamps. ``unit_servo_realign`` sends measurements whose own period differs from ``period_i``, with an error between the two half frames, and expects the bound of the measurement's period. ``unit_servo_lock`` expects the integrator kept and the word at the limit after the unlock from a 5 us phase step, and ``unit_servo_holdover`` expects I + P at the first tick without a measurement and the integrator alone at the second
+     - bit-exact frequency words, responses against linear loop theory for 125 us and 1 ms measurement periods, lock qualified over ticks with measurements at any spacing (``unit_servo_lock_ticks``), lock time from 100 ppm at 125 us and 1 ms measurement periods, holdover, steps, realignment, clamps. ``unit_servo_realign`` sends measurements whose own period differs from ``period_i``, with an error between the two half frames, and expects the bound of the measurement's period. ``unit_servo_lock`` expects the integrator kept and the word at the limit after the unlock from a 5 us phase step, and ``unit_servo_holdover`` expects I + P at the first tick without a measurement and the integrator alone at the second. ``unit_servo_ref_change`` changes the reference while a fresh measurement waits for its tick and expects the lock only at the fourth good error after the change, with ``LOCK_COUNT`` 4
    * - ``unit_rate_*``
      - bit-exact ratios, loop and fill responses, clamps, lock, start at equilibrium, fill errors of +/-10 samples at the reset gains against the fill loop's theory (``unit_rate_fill_plus10``, ``unit_rate_fill_minus10``), the fill taken from the record and never from the status (``unit_rate_fill_record``), overshoots up to four samples at every rate (``unit_rate_overshoot``), the frame period of the product job taken from the period that each of three waiting measurements carries (``unit_rate_period_held``), and a ten-sample fill error within the reset trim limit that drives the ratio into its clamp, where the fill integrator must hold and the fill return without swinging past the target by more than two samples (``unit_rate_fill_authority``). A ratio is checked against the talker plus the slope of the trim, because the timestamp loop follows a trim that still moves
    * - ``unit_sched_meas_role``
@@ -249,7 +249,7 @@ The top-level loop tests give these results with seed 1, each measured by ``make
    * - ``meas_count_plus1000``
      - 1,153 measurements for 1,153 timestamps, one with an overshoot of one sample or more, none of two or more
    * - ``ref_switch_200ppm``
-     - first measurement of the new reference 3.6 ns early, lock 22 ticks after the change of reference, at the tick at which the good run from the change reaches ``LOCK_COUNT``, and a worst departure of 3.0 ns over the 10 ms after lock
+     - first measurement of the new reference 3.6 ns early, lock 26 ticks after the change of reference, at the tick at which the good run from the change reaches ``LOCK_COUNT``, and a worst departure of 3.9 ns over the 10 ms after lock
    * - ``glitch_period``
      - all 1,323 product jobs over the glitches carry their measurement's period, U of every measurement within 4.0 ns, ``RATIO`` within 2.6 ppm of its mean before the glitches against bounds of 6.9 ppm
    * - ``wclk_half_glitch``
