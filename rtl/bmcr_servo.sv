@@ -214,7 +214,7 @@ module bmcr_servo
   end
 
   // a measurement that arrives while the one before it is being computed
-  // replaces it. A change of reference drops the measurements that came before
+  // replaces it. a change of reference drops the measurements that came before
   // it, since they belong to the old reference.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
