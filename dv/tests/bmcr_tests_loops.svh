@@ -332,12 +332,14 @@ localparam real LoopsTimestampSettleUs = 32_000.0;
 localparam real LoopsClampQuietUs = 2_000.0;
 localparam real LoopsClampPollUs = 100.0;
 
-function automatic real loops_settle_us();
-  real time_constant_us;
-  real settle_us;
-  time_constant_us = LoopsFrameNs * (2.0 ** real'(int'($signed(global_cfg.fill_shifts[13:8])))) *
+function automatic real loops_fill_time_constant_us();
+  return LoopsFrameNs * (2.0 ** real'(int'($signed(global_cfg.fill_shifts[13:8])))) *
       real'(stream_cfg[LoopsFillStream].packet_frames) * LoopsFrameNs / 1000.0;
-  settle_us = $ln(50.0) * time_constant_us;
+endfunction
+
+function automatic real loops_settle_us();
+  real settle_us;
+  settle_us = $ln(50.0) * loops_fill_time_constant_us();
   return settle_us > LoopsTimestampSettleUs ? settle_us : LoopsTimestampSettleUs;
 endfunction
 
@@ -433,53 +435,138 @@ task automatic test_loops_fill_offset(real sign);
        ));
 endtask
 
-// the same at the reset gains, until FILL has moved by less than 0.05 samples over 40 ms
-task automatic test_loops_fill_offset_reset();
-  localparam real WindowUs = 10_000.0;
-  localparam int unsigned QuietWindows = 4;
-  localparam real LimitUs = 1_500_000.0;
+// The fill loop at the reset gains is of first order with a time constant tau of frame_ns x
+// 2^FILL_KI_SHIFT updates, 651 ms at 48 kHz with 125 us packets. Ten samples of fill error move
+// theta by 40 ns an update at first (320 ppm), so the ratio stays inside its clamp and the loop is
+// linear. An error e0 decays as e0 exp(-t / tau) and enters +/-2 samples after tau ln(e0 / 2),
+// 1.05 s for ten samples, and comes within 2 % of its final value after ln(50) tau (2.55 s). The
+// requirement is checked over 10 ms from ln(50) tau and at every read after it, and the steady
+// value over 10 ms from 5 tau.
+localparam real LoopsResetSteadyTaus = 5.0;
+localparam real LoopsResetTrackUs = 100.0;
+localparam real LoopsResetWindowUs = 10_000.0;
+localparam logic [31:0] LoopsFillShiftsReset = 32'h0000_3E00;
+localparam logic [31:0] LoopsFillLimitReset = 32'd655_360_000;
+
+// FILL every 100 us up to a time after the change, with the worst distance from the target and
+// the last read outside +/-2 samples
+task automatic loops_fill_track(realtime shifted, real until_us, inout real worst,
+                                inout real last_out_us);
+  real fill;
+  real distance;
+  real target;
+  target = real'(stream_cfg[LoopsFillStream].fill_target);
+  while (timing_us_since(shifted) < until_us) begin
+    loops_read_fill(LoopsFillStream, fill);
+    distance = timing_abs(fill - target);
+    if (distance > worst) worst = distance;
+    if (distance > TimingFillLimit) last_out_us = timing_us_since(shifted);
+    wait_us(LoopsResetTrackUs);
+  end
+endtask
+
+// fill 10 samples off at the reset fill gains and trim limit
+task automatic test_loops_fill_offset_reset(real sign);
   realtime shifted;
+  logic [31:0] data;
+  string what;
+  real tau_us;
+  real check_us;
+  real steady_us;
   real start_error;
+  real target;
   real mean;
   real low;
   real high;
   real ratio_ppm;
-  real means[$];
-  real settled_us;
-  bit settled;
-  watchdog_cycles = 64'd620_000_000;
+  real check_worst;
+  real steady_worst;
+  real early_worst;
+  real late_worst;
+  real last_out_us;
+  real late_out_us;
+  real entry_model_us;
+  what = sign > 0.0 ? "fill_offset_reset" : "fill_offset_reset_minus";
   loops_fill_setup(LoopsFillDriftPpm);
-  loops_fill_start_offset(1.0, "fill_offset_reset", shifted, start_error);
-  settled = 1'b0;
-  settled_us = -1.0;
-  while (!settled && timing_us_since(shifted) < LimitUs) begin
-    loops_fill_window(LoopsFillStream, WindowUs, 23.0, mean, low, high, ratio_ppm);
-    means.push_back(mean);
-    note($sformatf(
-         "fill_offset_reset: %0.0f ms after the change FILL mean %0.3f, RATIO %0.3f ppm",
-         timing_us_since(
-             shifted
-         ) / 1000.0,
-         mean,
-         ratio_ppm
-         ));
-    if (means.size() > QuietWindows) begin
-      settled = 1'b1;
-      for (int i = 1; i <= QuietWindows; i++)
-        if (timing_abs(means[$] - means[$-i]) > 0.05) settled = 1'b0;
-      if (settled) settled_us = timing_us_since(shifted) - real'(QuietWindows) * WindowUs;
-    end
-  end
-  check(settled, "fill_offset_reset: FILL still moving 1.5 s after the change");
-  loops_fill_end("fill_offset_reset", low, high, ratio_ppm);
+  target = real'(stream_cfg[LoopsFillStream].fill_target);
+  tau_us = loops_fill_time_constant_us();
+  check_us = $ln(50.0) * tau_us;
+  steady_us = LoopsResetSteadyTaus * tau_us;
+  watchdog_cycles = longint'((steady_us + LoopsResetWindowUs + 200_000.0) * 1000.0 /
+                             NominalIncrementNs);
+  loops_fill_start_offset(sign, what, shifted, start_error);
+
+  // gains and limit at reset
+  apb_read(RegFillShifts, data);
+  check(data == LoopsFillShiftsReset, $sformatf("%s: FILL_SHIFTS 0x%08h, reset value 0x%08h", what,
+                                                data, LoopsFillShiftsReset));
+  apb_read(RegFillLimit, data);
+  check(data == LoopsFillLimitReset, $sformatf("%s: FILL_LIMIT %0d, reset value %0d", what, data,
+                                               LoopsFillLimitReset));
+  entry_model_us = tau_us * $ln(timing_abs(start_error) / TimingFillLimit);
+  note($sformatf(
+       "%s: fill time constant %0.1f ms, +/-%0.0f samples expected %0.1f ms after the change, check from %0.1f ms, steady window from %0.1f ms",
+       what,
+       tau_us / 1000.0,
+       TimingFillLimit,
+       entry_model_us / 1000.0,
+       check_us / 1000.0,
+       steady_us / 1000.0
+       ));
+
+  // settling
+  early_worst = 0.0;
+  last_out_us = -1.0;
+  loops_fill_track(shifted, check_us, early_worst, last_out_us);
+  loops_fill_window(LoopsFillStream, LoopsResetWindowUs, 23.0, mean, low, high, ratio_ppm);
+  check_worst = timing_abs(low - target) > timing_abs(high - target) ? timing_abs(low - target) :
+      timing_abs(high - target);
+  note($sformatf(
+       "%s: %0.1f ms after the change FILL mean %0.3f, %0.3f to %0.3f, RATIO %0.3f ppm, last read outside +/-%0.0f samples %0.1f ms after the change",
+       what,
+       timing_us_since(shifted) / 1000.0,
+       mean,
+       low,
+       high,
+       ratio_ppm,
+       TimingFillLimit,
+       last_out_us / 1000.0
+       ));
+  check(check_worst <= TimingFillLimit, $sformatf(
+        "%s: FILL %0.3f to %0.3f over 10 ms from ln(50) time constants after the change, target %0.0f +/- %0.0f",
+        what,
+        low,
+        high,
+        target,
+        TimingFillLimit
+        ));
+
+  // steady value
+  late_worst = 0.0;
+  late_out_us = -1.0;
+  loops_fill_track(shifted, steady_us, late_worst, late_out_us);
+  check(late_out_us < 0.0, $sformatf(
+        "%s: FILL %0.3f samples from the target %0.1f ms after the change, after the check time",
+        what, late_worst, late_out_us / 1000.0));
+  loops_fill_end(what, low, high, ratio_ppm);
+  steady_worst = timing_abs(low - target) > timing_abs(high - target) ? timing_abs(low - target) :
+      timing_abs(high - target);
+  timing_expect_clean("at the end");
+  expect_played(100_000);
   timing_watch_run = 1'b0;
   stop_talkers();
   note($sformatf(
-       "figure fill_offset_reset start %0.3f, settled %0.1f ms after the change at FILL %0.3f to %0.3f samples from the target",
+       "figure %s start %0.3f, last read outside +/-%0.0f samples %0.1f ms after the change (model %0.1f ms), worst %0.3f samples from the target over 10 ms from %0.1f ms and %0.3f over 10 ms from %0.1f ms, RATIO %0.3f ppm",
+       what,
        start_error,
-       settled_us / 1000.0,
-       low - real'(stream_cfg[LoopsFillStream].fill_target),
-       high - real'(stream_cfg[LoopsFillStream].fill_target)
+       TimingFillLimit,
+       last_out_us / 1000.0,
+       entry_model_us / 1000.0,
+       check_worst,
+       check_us / 1000.0,
+       steady_worst,
+       steady_us / 1000.0,
+       ratio_ppm
        ));
 endtask
 
@@ -1603,7 +1690,8 @@ task automatic tests_loops_run(input string name, output bit found);
   case (name)
     "fill_offset": test_loops_fill_offset(1.0);
     "fill_offset_minus": test_loops_fill_offset(-1.0);
-    "fill_offset_reset": test_loops_fill_offset_reset();
+    "fill_offset_reset": test_loops_fill_offset_reset(1.0);
+    "fill_offset_reset_minus": test_loops_fill_offset_reset(-1.0);
     "wclk_half_glitch": test_loops_wclk_half_glitch();
     "meas_count_plus1000": test_loops_meas_count();
     "lock_time_1ms": test_loops_lock_1ms(100.0);
