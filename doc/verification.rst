@@ -142,7 +142,7 @@ Tests
    * - ``lock_time_1ms``, ``lock_time_1ms_minus``
      - lock within 20 ms with 1 ms packets from a synthesizer 100 ppm off, both signs, at the reset acquisition gains, then every reference sample within +/-100 ns for 10 ms
    * - ``fill_offset``, ``fill_offset_minus``
-     - the network delay of a resampled stream's packets drops or rises by ten frames after its first measurement while the timestamps stay, with fill gains and trim limit written through ``FILL_SHIFTS`` and ``FILL_LIMIT``. The ratio clamp bounds the correction (the unit specification, Rate estimator), so the test waits until ``RATIO`` has stayed off its clamp for 2 ms, and fails if that has not happened by the bound of ten samples at 1,000 ppm less the talker's drift in the direction of the correction (217 ms and 200 ms) plus the 32 ms that the timestamp loop takes to settle. Once the slower loop has settled to 2 % (the fill loop, whose time constant is 20 ms at the test's ``FILL_SHIFTS``, in 80 ms), ``FILL`` must lie within +/-2 samples of the target over 10 ms, ``RATIO`` must be at the talker's rate and off its clamp, and no sample may be played twice or skipped. Every ``FILL`` read must show the held fill sample of the scheduler's status, every measurement record must carry a sample held in the three frame periods before its report, and the last commit of every packet must be followed by a new sample within two frame periods
+     - the network delay of a resampled stream's packets drops or rises by ten frames after its first measurement while the timestamps stay, with the fill gains and trim limit written through ``FILL_SHIFTS`` (``KP_SHIFT`` -4, ``KI_SHIFT`` -7) and ``FILL_LIMIT`` (0x7FFF_FFFF). The ratio clamp bounds the correction (the unit specification, Rate estimator), so the test waits until ``RATIO`` has stayed off its clamp for 2 ms, and fails if that has not happened by the bound of ten samples at 1,000 ppm less the talker's drift in the direction of the correction (217 ms and 200 ms) plus the 32 ms that the timestamp loop takes to settle. Once the slower loop has settled to 2 % (the fill loop, whose time constant is 20 ms at the test's ``FILL_SHIFTS``, in 80 ms), ``FILL`` must lie within +/-2 samples of the target over 10 ms, ``RATIO`` must be at the talker's rate and off its clamp, and no sample may be played twice or skipped. Every ``FILL`` read must show the held fill sample of the scheduler's status, every measurement record must carry a sample held in the three frame periods before its report, and the last commit of every packet must be followed by a new sample within two frame periods
    * - ``meas_count_plus1000``
      - a 48 kHz resampled stream at +1,000 ppm with two-frame packets, so its timestamps lie two groups apart. Over 48 ms, which holds at least one step of floor(x) over a timestamped index, from 6 ms after lock, every timestamp gives exactly one measurement at the rate estimator's ``rate_meas_i``, matched to its packet by the due time, with an overshoot in [0, 2) samples, and the steps of floor(x) over a timestamped index give overshoots of one sample or more
    * - ``freq_limit_max``, ``freq_limit_max_minus``
@@ -281,23 +281,31 @@ The results below come from ``make test TEST=name SEED=1``.
 Long runs
 ---------
 
-``dv/tests/long.tests`` holds runs that take too long for CI, and ``make test TEST_LISTS=dv/tests/long.tests TEST=name`` runs one of them. ``fill_offset_reset`` is ``fill_offset`` at the reset gains, run until the 10 ms means of ``FILL`` have moved by less than 0.05 samples over 40 ms, or for at most 1.5 s after the disturbance. The fill loop takes out the whole error over several of its 0.65 s time constants, hence the list outside CI.
+``dv/tests/long.tests`` holds runs that take too long for CI, and ``make test TEST_LISTS=dv/tests/long.tests TEST=name`` runs one of them. Each simulates about 3.3 s, which takes about 2.2 hours of CPU time in the simulator at 420 us of simulated time a CPU second, so a run should set ``TEST_TIMEOUT=0``, which turns the time-out of a test off.
+
+``fill_offset_reset`` and ``fill_offset_reset_minus`` are ``fill_offset`` and ``fill_offset_minus`` at the reset ``FILL_SHIFTS`` (``KP_SHIFT`` 0, ``KI_SHIFT`` -2) and ``FILL_LIMIT`` (2.56 ms), which the test reads back before it waits. Their check times come from the fill loop. At these gains the loop is of first order with a time constant tau of ``frame_ns * 2^FILL_KI_SHIFT`` updates (5,208), 651 ms at 48 kHz with one measurement per 125 us packet. Ten samples of fill error move theta by 40 ns an update at first, which the timestamp loop follows at 320 ppm, so the ratio stays inside its clamp and the loop stays linear. The timestamp loop settles in 32 ms and is of type II, so it adds almost no lag. A fill error e0 then decays as ``e0 * exp(-t / tau)``.
 
 .. list-table::
    :header-rows: 1
 
-   * - run
-     - ``FILL`` before, target 64
-     - ``FILL`` after the delay change
-     - settled
-     - ``FILL`` at the end
-   * - ``make test TEST_LISTS=dv/tests/long.tests TEST=fill_offset_reset SEED=1``
-     - 59.0
-     - 71.0
-     - 62 ms after the change
-     - 71.30 to 71.32, 7.3 samples above the target
+   * - point after the delay change
+     - rule
+     - time, ten samples
+     - expected distance from the target
+   * - fill inside +/-2 samples
+     - tau ln(e0 / 2)
+     - 1.05 s
+     - 2 samples
+   * - check time, 2 % of the change left
+     - tau ln(50)
+     - 2.55 s
+     - 0.2 samples
+   * - steady value
+     - 5 tau
+     - 3.26 s
+     - 0.07 samples
 
-The figures come from the RTL before the trim counted 2^-8 ns, when the fill loop took out its 0.48 samples of trim and stopped, so the run failed the requirement's +/-2 samples. The run has not been repeated since. Note also that ``FILL`` sat 5 samples under the target before the disturbance, because the stream starts at its target at the top of the packet sawtooth while ``FILL`` is sampled in the measurement frame, some frames after a packet has arrived.
+Over 10 ms from the check time every ``FILL`` read must lie within +/-2 samples of the target, and so must every read after it, one each 100 us. Over 10 ms from the steady value ``FILL`` must lie within +/-2 samples, ``RATIO`` must be at the talker's rate within 8 ppm plus the fill trim's slope and never at its clamp, the fill sampling checks of ``fill_offset`` must pass, no sample may be skipped or repeated over the whole run and no stream may set an event. The test reports the last read outside +/-2 samples against tau ln(e0 / 2) and the worst distance from the target in both windows.
 
 Formal proofs
 -------------

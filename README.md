@@ -84,8 +84,8 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | lock as above with 1 ms packets | within 20 ms | 13.8 ms (+100 ppm), 12.8 ms (-100 ppm) | `make test TEST=lock_time_1ms`, `TEST=lock_time_1ms_minus` |
 | reference departure after lock | within +/-100 ns of due time plus codec latency | worst 5.4 ns | `make test TEST=departure` |
 | change of reference between talkers 200 ppm apart | lock only after a full good run on the new reference, then within +/-100 ns | lock 22 ticks after the change (3.2 ms after the commit), worst 3.0 ns after lock | `make test TEST=ref_switch_200ppm` |
-| buffer fill, talkers at +100 and -100 ppm | within +/-2 samples of target, no slips | 47.79 to 47.84 and 48.16 to 48.21 samples for a target of 48, no slip | `make test TEST=fill_settle` |
-| buffer fill after the network delay moves by ten frames, talker 40 ppm fast | within +/-2 samples of target, no slips | 0.06 to 0.11 and 0.02 to 0.06 samples from the target of 64 over the last 10 ms, no slip; the ratio leaves its clamp 189.4 and 187.7 ms after the change, against bounds of 217.0 and 200.3 ms from the ratio clamp | `make test TEST=fill_offset`, `TEST=fill_offset_minus` |
+| buffer fill, talkers at +100 and -100 ppm, reset fill gains and limit, from equilibrium | within +/-2 samples of target, no slips | 47.79 to 47.84 and 48.16 to 48.21 samples for a target of 48, no slip | `make test TEST=fill_settle` |
+| buffer fill after the network delay moves by ten frames, talker 40 ppm fast, `FILL_SHIFTS` `KP_SHIFT` -4 and `KI_SHIFT` -7 and `FILL_LIMIT` 0x7FFF_FFFF (16 and 32 times the reset gains) | within +/-2 samples of target, no slips | 0.06 to 0.11 and 0.02 to 0.06 samples from the target of 64 over the last 10 ms, no slip; the ratio leaves its clamp 189.4 and 187.7 ms after the change, against bounds of 217.0 and 200.3 ms from the ratio clamp | `make test TEST=fill_offset`, `TEST=fill_offset_minus` |
 | THD+N, 997 Hz at -1 dBFS, ratio 1 +/- 200 ppm | -100 dB or better | -118.4 dB | `make test TEST=unit_resampler_thd_minus200`, `TEST=unit_resampler_thd_plus200` |
 | worst image, tones 1 to 20 kHz, ratio 1 +/- 200 ppm | -75 dB or below | -99.4 dB (20 kHz tone) | `make test TEST=unit_resampler_images_minus200`, `TEST=unit_resampler_images_plus200` |
 | jitter-buffer port, busy cycles a word-clock period at full load | mean at most 4,224 | mean 3,152, worst period 3,665 | `make test TEST=full_load` |
