@@ -448,26 +448,72 @@ localparam real LoopsResetWindowUs = 10_000.0;
 localparam logic [31:0] LoopsFillShiftsReset = 32'h0000_3E00;
 localparam logic [31:0] LoopsFillLimitReset = 32'd655_360_000;
 
+localparam real LoopsResetNoteUs = 100_000.0;
+
 // FILL every 100 us up to a time after the change, with the worst distance from the target and
-// the last read outside +/-2 samples
-task automatic loops_fill_track(realtime shifted, real until_us, inout real worst,
-                                inout real last_out_us);
+// the last read outside +/-2 samples, and a note every 100 ms against the first-order decay
+task automatic loops_fill_track(string what, realtime shifted, real until_us, real start_error,
+                                real tau_us, inout real worst, inout real last_out_us);
   real fill;
+  real ppm;
   real distance;
   real target;
+  real since_us;
+  real next_note_us;
   target = real'(stream_cfg[LoopsFillStream].fill_target);
+  next_note_us = LoopsResetNoteUs * $ceil(timing_us_since(shifted) / LoopsResetNoteUs);
   while (timing_us_since(shifted) < until_us) begin
     loops_read_fill(LoopsFillStream, fill);
+    since_us = timing_us_since(shifted);
     distance = timing_abs(fill - target);
     if (distance > worst) worst = distance;
-    if (distance > TimingFillLimit) last_out_us = timing_us_since(shifted);
+    if (distance > TimingFillLimit) last_out_us = since_us;
+    if (since_us >= next_note_us) begin
+      loops_read_ratio_ppm(LoopsFillStream, ppm);
+      note($sformatf(
+           "%s: %0.1f ms after the change FILL %0.3f, first-order model %0.3f, RATIO %0.3f ppm",
+           what,
+           since_us / 1000.0,
+           fill,
+           target + start_error * $exp(-since_us / tau_us),
+           ppm
+           ));
+      next_note_us += LoopsResetNoteUs;
+    end
     wait_us(LoopsResetTrackUs);
   end
 endtask
 
+// FILL reads outside +/-2 samples from a time on, each with the held sample that replaced it
+function automatic void loops_note_outside(string what, realtime from_time);
+  int unsigned shown;
+  int next;
+  real target;
+  real fill;
+  target = real'(stream_cfg[LoopsFillStream].fill_target);
+  shown = 0;
+  foreach (loops_fill_read_at[LoopsFillStream][i]) begin
+    if (loops_fill_read_at[LoopsFillStream][i] < from_time) continue;
+    fill = loops_fill_of(loops_fill_read_value[LoopsFillStream][i]);
+    if (timing_abs(fill - target) <= TimingFillLimit) continue;
+    shown++;
+    if (shown > 10) break;
+    next = loops_held_at(LoopsFillStream, loops_fill_read_at[LoopsFillStream][i]) + 1;
+    if (next < bmcr_loops_mon_pkg::held_fills[LoopsFillStream].size())
+      note($sformatf("%s: FILL %0.3f read at %0t, held until %0t, then %0.3f", what, fill,
+                     loops_fill_read_at[LoopsFillStream][i],
+                     bmcr_loops_mon_pkg::held_fills[LoopsFillStream][next].at,
+                     loops_fill_of(bmcr_loops_mon_pkg::held_fills[LoopsFillStream][next].value)));
+    else
+      note($sformatf("%s: FILL %0.3f read at %0t, the last held sample", what, fill,
+                     loops_fill_read_at[LoopsFillStream][i]));
+  end
+endfunction
+
 // fill 10 samples off at the reset fill gains and trim limit
 task automatic test_loops_fill_offset_reset(real sign);
   realtime shifted;
+  realtime check_at;
   logic [31:0] data;
   string what;
   real tau_us;
@@ -517,7 +563,8 @@ task automatic test_loops_fill_offset_reset(real sign);
   // settling
   early_worst = 0.0;
   last_out_us = -1.0;
-  loops_fill_track(shifted, check_us, early_worst, last_out_us);
+  loops_fill_track(what, shifted, check_us, start_error, tau_us, early_worst, last_out_us);
+  check_at = $realtime;
   loops_fill_window(LoopsFillStream, LoopsResetWindowUs, 23.0, mean, low, high, ratio_ppm);
   check_worst = timing_abs(low - target) > timing_abs(high - target) ? timing_abs(low - target) :
       timing_abs(high - target);
@@ -532,6 +579,7 @@ task automatic test_loops_fill_offset_reset(real sign);
        TimingFillLimit,
        last_out_us / 1000.0
        ));
+  loops_note_outside(what, check_at);
   check(check_worst <= TimingFillLimit, $sformatf(
         "%s: FILL %0.3f to %0.3f over 10 ms from ln(50) time constants after the change, target %0.0f +/- %0.0f",
         what,
@@ -544,13 +592,14 @@ task automatic test_loops_fill_offset_reset(real sign);
   // steady value
   late_worst = 0.0;
   late_out_us = -1.0;
-  loops_fill_track(shifted, steady_us, late_worst, late_out_us);
+  loops_fill_track(what, shifted, steady_us, start_error, tau_us, late_worst, late_out_us);
   check(late_out_us < 0.0, $sformatf(
-        "%s: FILL %0.3f samples from the target %0.1f ms after the change, after the check time",
+        "%s: FILL up to %0.3f samples from the target after the check time, outside +/-2 samples %0.1f ms after the change",
         what, late_worst, late_out_us / 1000.0));
   loops_fill_end(what, low, high, ratio_ppm);
   steady_worst = timing_abs(low - target) > timing_abs(high - target) ? timing_abs(low - target) :
       timing_abs(high - target);
+  if (late_out_us >= 0.0 || steady_worst > TimingFillLimit) loops_note_outside(what, check_at);
   timing_expect_clean("at the end");
   expect_played(100_000);
   timing_watch_run = 1'b0;
