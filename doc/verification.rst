@@ -291,7 +291,7 @@ Long runs
    * - point after the delay change
      - rule
      - time, ten samples
-     - expected distance from the target
+     - left of the change
    * - fill inside +/-2 samples
      - tau ln(e0 / 2)
      - 1.05 s
@@ -305,7 +305,7 @@ Long runs
      - 3.26 s
      - 0.07 samples
 
-Over 10 ms from the check time every ``FILL`` read must lie within +/-2 samples of the target, and so must every read after it, one each 100 us. Over 10 ms from the steady value ``FILL`` must lie within +/-2 samples, ``RATIO`` must be at the talker's rate within 8 ppm plus the fill trim's slope and never at its clamp, the fill sampling checks of ``fill_offset`` must pass, no sample may be skipped or repeated over the whole run and no stream may set an event. The test notes ``FILL`` and ``RATIO`` every 100 ms against the first-order decay, lists every read outside +/-2 samples from the check time on with the held sample that replaced it, and reports the last read outside +/-2 samples against tau ln(e0 / 2) and the worst distance from the target in both windows.
+The sampled fill adds its own disturbance. It is taken at a frame boundary, so it lies up to one sample under the fill just after the packet landed and steps by one sample each time the talker's packets cross a frame (see ``fill_arrival``), every 0.52 s with a talker 40 ppm fast. A first-order loop answers this sawtooth with a steady swing of ``FILL`` from about 0.57 samples above the target to 0.43 below it, inside the +/-2 samples. Over 10 ms from the check time every ``FILL`` read must lie within +/-2 samples of the target, and so must every read after it, one each 100 us. Over 10 ms from the steady value ``FILL`` must lie within +/-2 samples, ``RATIO`` must be at the talker's rate within 8 ppm plus the fill trim's slope and never at its clamp, the fill sampling checks of ``fill_offset`` must pass, no sample may be skipped or repeated over the whole run and no stream may set an event. The test notes ``FILL`` and ``RATIO`` every 100 ms against the first-order decay, lists every read outside +/-2 samples from the check time on with the held sample that replaced it, and reports the last read outside +/-2 samples against tau ln(e0 / 2) and the worst distance from the target in both windows.
 
 Formal proofs
 -------------
