@@ -259,7 +259,7 @@ A change of theta moves the time at which the timestamp loop plays each index, s
      - 6.1 rad/s
      - 20
 
-The default ``FILL_KI_SHIFT`` of -2 keeps the fill loop at least 20 times slower than the timestamp loop at every rate. Its time constant is eight times longer with 1 ms packets and the ratio of bandwidths stays the same, so the fill shifts need no change there. Because a resampled stream starts at equilibrium and the timestamp loop is of type II, a talker drifting by 100 ppm leaves the fill level in place once the timestamp loop has settled. The transient phase error of that drift peaks at 0.3 us, or 0.015 samples at 48 kHz. The trim is limited to ``FILL_LIMIT`` (2.56 ms by default, 123 samples at 48 kHz). A fill error that drives the timestamp loop into the ratio clamp, such as the ten samples left by a change of the network delay, is taken out at the slew of the clamped ratio, during which the fill integrator holds. Ten samples at 48 kHz take at least 217 ms with a talker 40 ppm fast, and the ratio returns to the talker's rate only some time after the slew. Without the hold, T winds up over the slew and the fill swings past the target by about as much as it started off.
+The default ``FILL_KI_SHIFT`` of -2 keeps the fill loop at least 20 times slower than the timestamp loop at every rate. Its time constant is eight times longer with 1 ms packets and the ratio of bandwidths stays the same, so the fill shifts need no change there. Because a resampled stream starts at equilibrium and the timestamp loop is of type II, a talker drifting by 100 ppm leaves the fill level in place once the timestamp loop has settled. The transient phase error of that drift peaks at 0.3 us, or 0.015 samples at 48 kHz. The trim is limited to ``FILL_LIMIT`` (2.56 ms by default, 123 samples at 48 kHz). A fill error that drives the timestamp loop into the ratio clamp is taken out at the slew of the clamped ratio, during which the fill integrator holds. The ten samples left by a change of the network delay do that at fill gains 16 and 32 times the reset ones, while at the reset gains they move the trim by about 320 ppm and the ratio stays off its clamp. Ten samples at 48 kHz take at least 217 ms with a talker 40 ppm fast, and the ratio returns to the talker's rate only some time after the slew. Without the hold, T winds up over the slew and the fill swings past the target by about as much as it started off.
 
 Acquisition and lock time
 -------------------------
