@@ -297,6 +297,8 @@ module bmcr_regs
   logic write_q;
   logic error_q;
   logic coef_q;
+  logic count_read_q;
+  logic count_clear_q;
   coef_state_e coef_state_q;
   logic capture;
   logic coef_access;
@@ -309,6 +311,11 @@ module bmcr_regs
   logic coef_return;
   logic [CoefHighW-1:0] coef_high;
 
+  // counter words are decoded from the address at capture, to keep the decode
+  // off the path through the counters' incrementer
+  logic count_word;
+
+  assign count_word = read_word[StreamWordW-1:KindW] == '1 && read_word[KindW-1:0] != '1;
   assign capture = apb_req_i.psel && !held_q;
   assign coef_access = (apb_req_i.paddr == AddrCoefDataHi && apb_req_i.pwrite) ||
       (apb_req_i.paddr == AddrCoefDataLo && !apb_req_i.pwrite);
@@ -329,22 +336,27 @@ module bmcr_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q   <= 1'b0;
+      held_q <= 1'b0;
       target_q <= RegNone;
       stream_q <= '0;
-      word_q   <= '0;
-      write_q  <= 1'b0;
-      error_q  <= 1'b0;
-      coef_q   <= 1'b0;
+      word_q <= '0;
+      write_q <= 1'b0;
+      error_q <= 1'b0;
+      coef_q <= 1'b0;
+      count_read_q <= 1'b0;
+      count_clear_q <= 1'b0;
     end else begin
       if (capture) begin
-        held_q   <= 1'b1;
+        held_q <= 1'b1;
         target_q <= read_target;
         stream_q <= read_stream;
-        word_q   <= apb_req_i.paddr[WordLsb+:StreamWordW];
-        write_q  <= apb_req_i.pwrite;
-        error_q  <= read_error;
-        coef_q   <= coef_access;
+        word_q <= apb_req_i.paddr[WordLsb+:StreamWordW];
+        write_q <= apb_req_i.pwrite;
+        error_q <= read_error;
+        coef_q <= coef_access;
+        count_read_q <= read_target == RegStream && !apb_req_i.pwrite && count_word;
+        count_clear_q <= read_target == RegStream && apb_req_i.pwrite && !read_error &&
+            !coef_access && count_word;
       end else if (done || !apb_req_i.psel) begin
         held_q <= 1'b0;
       end
@@ -355,8 +367,7 @@ module bmcr_regs
   logic count_read;
   logic [ApbDataW-1:0] read_data;
 
-  assign count_read = target_q == RegStream && !write_q &&
-      word_q[StreamWordW-1:KindW] == '1 && word_q[KindW-1:0] != '1;
+  assign count_read = count_read_q;
 
   always_comb begin
     unique case (target_q)
@@ -584,9 +595,6 @@ module bmcr_regs
 
   // late, missing and discontinuity counters, a write of any value clears one
   logic [NumStreams*CountKinds-1:0] count_event;
-  logic count_write;
-
-  assign count_write = word_q[StreamWordW-1:KindW] == '1 && word_q[KindW-1:0] != '1;
 
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
@@ -603,7 +611,7 @@ module bmcr_regs
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .event_i       (count_event),
-      .clear_i       (stream_write && count_write),
+      .clear_i       (held_q && count_clear_q),
       .clear_stream_i(stream_q),
       .clear_kind_i  (word_q[KindW-1:0]),
       .read_i        (held_q && count_read),
