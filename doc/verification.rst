@@ -113,6 +113,14 @@ Tests
      - three resampled 16-channel streams with one-frame packets, so that every word-clock edge reports three measurements while the resampler keeps the multiplier busy, and 24 glitches of the word clock 3 to 26 bit clocks after an edge. Every product job must carry the frame operand of the period that its measurement carries, the U of every measurement (departure minus the overshoot time, due and ``CODEC_LATENCY``) must stay within 100 ns of the first, and ``RATIO`` of every stream, read every few microseconds, must stay within its spread over 3 ms before the glitches plus 5 ppm, where a product job that took the glitch's period moves it by hundreds of ppm. The fill loop is shifted out so that the ratio shows the timestamp loop alone
    * - ``ref_switch_records``
      - a change of reference while both streams hold a record, with one-frame packets so that they always do. After the write of ``REF_SELECT`` neither the servo nor the rate estimator receives a measurement of either stream in its old role, both resume in their new roles within 5 ms, and every reference measurement of the new reference carries a zero overshoot
+   * - ``ref_change_lock_drop``
+     - three changes of reference on a locked servo with ``LOCK_COUNT`` 4: to a resampled stream at 48 kHz, to one at 96 kHz and to a disabled stream. ``STATUS.SERVO_LOCK`` must read 0 and ``IRQ_STATUS.SERVO_LOCK_CHANGE`` 1 at the first APB poll two word-clock periods and one servo tick after the ``COMMIT`` write. After a change to a playing stream the lock must return within 20 ms, and not before three ticks after the first measurement of the new reference. After the change to the disabled stream it must stay low for 1 ms
+   * - ``phase_error_zero``
+     - ``RATIO``, ``PHASE_ERROR`` and ``STATE.LOCK``, polled every 50 us, read zero for a stream that waits after a restart, for a stream that has become the reference and for a resampled stream that has been disabled, each after its ``PHASE_ERROR`` read non-zero while it was resampled
+   * - ``enable_pulse``
+     - ``CTRL.ENABLE`` pulses of 100 core cycles whose second write lands 6 to 10 core cycles after a rising edge of ``wclk_i`` and at seeded offsets, and the same with one stream's ``CFG.ENABLE`` committed on and off. Every port stays silent and on its frame timing, no assertion fails, and a later enable plays the three streams
+   * - ``reset_bclk_phase``
+     - six resets of the bit-clock domain during traffic on four 16-channel ports, each asserted at a seeded phase of the core clock and held 3 to 12 bit clocks. A monitor requires ``live_o`` and ``space_o`` of every port to change only at a rising edge of ``clk_i``. Every port must have a frame at the third word-clock edge after each reset, and no ``PORT_UNDERRUN`` or ``GROUP_MISSED`` from then on. The hang that a fall of these signals near a core clock edge could cause is not reachable in a simulation without delays, so the monitor is what fails on a port whose bit-clock reset reaches the core side unsynchronized
    * - ``stale_at_ring_depth``, ``gap_at_ring_depth``, ``overrun_first_frame``, ``fill_register``, ``runtime_commit``, ``lost_group_skip``, ``reset_edges``
      - directed cases found by mutation testing: packet outcome at exactly one ring, no timestamp from a packet without a committed first frame, the ``FILL`` register, a run-time commit of a playing stream, a group restarted by an edge three bit clocks after another at 192 kHz, and the first word-clock edges after a core reset
    * - ``fill_at_tap_window``, ``negative_gap_silence``, ``negative_start_in_gap``, ``negative_realign``, ``missed_group_record``
