@@ -15,24 +15,27 @@ The constraints in ``syn/bmcr.sdc`` define the core clock at 2,604 ps and the bi
      - result
    * - standard cells outside the macros
      - fewer than 40,000
-     - 38,693, of them 212 clock gates
+     - 39,030, of them 208 clock gates
    * - multipliers
      - exactly 2
      - 2, both in the resampler
    * - worst setup slack, core clock
      - 0 ps or more
-     - 29 ps
+     - -3.5 ps (missed), from the rate estimator's work register through the loop adder back into it
    * - worst setup slack, core clock, synthesis estimate of the layout
      - 0 ps or more
-     - 11 ps
+     - 14 ps
    * - worst setup slack, bit clock
      - 0 ps or more
-     - 10,247 ps
+     - 2,359 ps, on a Gray write pointer under its crossing bound of one core period
+   * - worst crossing path into the core clock, under one core period
+     - 0 ps or more
+     - 2,013 ps
    * - word clock capture slack
      - 0 ps or more
      - 12,315 ps
 
-By unit the largest parts are the scheduler (10,784 cells), the ingress (5,617), the rate estimator (4,236), the resampler (3,319), the registers (3,193) and the four codec ports (3,899 together). The unit specification's area plan gives every unit's figure before and after the area work. The synthesis optimizes across units, so the worst path and its slack move from build to build by some tens of picoseconds when unrelated logic changes.
+By unit the largest parts are the scheduler (10,769 cells), the ingress (5,604), the rate estimator (4,240), the resampler (3,314), the registers (3,224) and the four codec ports (4,252 together). The unit specification's area plan gives every unit's figure before and after the area work. The synthesis optimizes across units and builds for its own estimate of the layout, trading the time that the estimate leaves to spare for area, so the worst path of the netlist and its slack move from build to build by some tens of picoseconds when unrelated logic changes. The netlist timed with ideal clocks misses the core clock by 3.5 ps, while the estimate of the layout and the layout itself meet it.
 
 Layout
 ------
@@ -44,7 +47,7 @@ The target reads the routed database with extracted parasitics and writes ``$(BU
 Whole-block layout
 ~~~~~~~~~~~~~~~~~~
 
-The block is under the whole-block limit in synthesis and is laid out whole. The macro placer puts the ten tall macros side by side along the lower and right edges and the timestamp store near the upper right corner, and the run takes a few minutes on four cores, synthesis included. The figures below come from one run of ``make pnr`` on the RTL of this release with three cores.
+The block is under the whole-block limit in synthesis and is laid out whole. The macro placer puts the ten tall macros side by side along the lower and right edges and the timestamp store near the upper right corner, and the run takes a few minutes on four cores, synthesis included. The figures below come from one run of ``make pnr`` on the RTL of this release with three cores, which took about five minutes, synthesis included.
 
 .. list-table::
    :header-rows: 1
@@ -54,23 +57,23 @@ The block is under the whole-block limit in synthesis and is laid out whole. The
      - result
    * - standard cells after synthesis
      - fewer than 40,000 for a whole-block layout
-     - 38,693
+     - 39,030
    * - logic cells after layout, clock tree and repair buffers included
      -
-     - 45,594 (7,166 um2)
+     - 45,276 (7,156 um2)
    * - tie cells after layout
      -
-     - 1,192
+     - 1,208
    * - fill, decap, tap and end cells
      -
-     - 86,709
+     - 87,893
    * - macros
      -
      - 11 (34,231 um2)
    * - core area
      -
      - 62,429 um2
-   * - unrouted nets, of 48,710
+   * - unrouted nets, of 48,428
      - none
      - 0
    * - router DRC violations
@@ -78,22 +81,28 @@ The block is under the whole-block limit in synthesis and is laid out whole. The
      - 0
    * - worst setup slack, core clock, WC and BC
      - 0 ps or more
-     - 318 ps and 894 ps
+     - 400 ps and 893 ps
    * - worst hold slack, core clock, WC and BC
      - 0 ps or more
-     - 42 ps and 16 ps
+     - 25 ps and 16 ps
    * - worst setup slack, bit clock, WC and BC
      - 0 ps or more
-     - 10,114 ps and 10,228 ps
+     - 2,418 ps and 2,520 ps, on a Gray write pointer under its crossing bound
    * - worst hold slack, bit clock, WC and BC
      - 0 ps or more
-     - 69 ps and 32 ps
+     - 70 ps and 26 ps
+   * - worst crossing path into the bit clock, WC and BC
+     - 0 ps or more under its maximum delay
+     - 2,418 ps and 2,520 ps (the Gray write pointers, bound one core period)
+   * - worst crossing path into the core clock, WC and BC
+     - 0 ps or more under its maximum delay
+     - 2,107 ps and 2,372 ps (one core period)
 
 Before the area work the block, then 50,583 cells in synthesis and past the limit, was laid out whole once as a trial with the same settings. It also routed with no DRC violation and met setup and hold at both corners (321 ps and 689 ps of setup slack on the core clock), with 56,660 logic cells after layout.
 
-In the layout of this RTL the worst setup path of the core clock at WC runs from ``time_i`` into the time base's advance register, and at BC from ``apb_req_i`` to ``apb_rsp_o`` within the 30% of the period that each port's delay leaves. The worst hold paths are flop-to-flop stages with little logic between them in the resampler, the scheduler and the port synchronizers. The flow's own final report gives the same worst setup slack and no slew, capacitance or fanout violation.
+In the layout of this RTL the worst setup path of the core clock at WC runs from ``time_i`` into the time base's advance register, and at BC from ``apb_req_i`` to ``apb_rsp_o`` within the 30% of the period that each port's delay leaves. The worst hold paths are flop-to-flop stages with little logic between them in the resampler and the port's reset synchronizers. The worst crossing into the core clock runs from a port's bit-side reset synchronizer to the clock gates of its FIFO entries, which the FIFO clears only while both sides are in reset. The flow's own final report gives the same worst setup slack and no slew, capacitance or fanout violation.
 
-Layout adds cells to the netlist: the 38,693 cells of synthesis became 45,594 logic cells, mostly buffers for hold, the clock tree and the ports. In the trial before the area work, 4,219 buffers were added (1,883 of them for hold, 351 in the clock tree and 303 at the ports). Note also that ASAP7's only flop with an asynchronous reset has a set pin as well, which the netlist ties high on every such flop. The flow gives each tied pin its own tie cell at floorplan and merges them during placement, so 1,192 remain.
+Layout adds cells to the netlist: the 39,030 cells of synthesis became 45,276 logic cells, mostly buffers for hold, the clock tree and the ports. In the trial before the area work, 4,219 buffers were added (1,883 of them for hold, 351 in the clock tree and 303 at the ports). Note also that ASAP7's only flop with an asynchronous reset has a set pin as well, which the netlist ties high on every such flop. The flow gives each tied pin its own tie cell at floorplan and merges them during placement, so 1,208 remain.
 
 Sign-off checks
 ~~~~~~~~~~~~~~~
@@ -133,19 +142,19 @@ The figures below were measured on the RTL of this release, from one run of ``ma
    * - synthesized netlist equal to the RTL
      - ``make equiv``
      - proved
-     - equivalent in 58 s, 32,815 compare points, none open
+     - equivalent in 60 s, 32,923 compare points, none open
    * - routed netlist equal to the RTL
      - ``make equiv``
      - proved
-     - equivalent in 71 s, 32,815 compare points, none open
+     - equivalent in 58 s, 32,923 compare points, none open
    * - ``bringup`` on the synthesized netlist
      - ``make gate-bringup``
      - passes
-     - pass, 9,614 checks and no failure over 2,386 us, in 137 s
+     - pass, 9,614 checks and no failure over 2,386 us, in 94 s
    * - ``bringup`` on the routed netlist
      - ``make gate-bringup``
      - passes
-     - pass, 9,614 checks and no failure over 2,386 us, in 111 s
+     - pass, 9,614 checks and no failure over 2,386 us, in 95 s
    * - control outputs known after reset from unknown values, synthesized netlist
      - ``make gate-reset-x``
      - every cycle checked
