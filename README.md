@@ -84,23 +84,26 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | lock as above with 1 ms packets | within 20 ms | 13.8 ms (+100 ppm), 12.8 ms (-100 ppm) | `make test TEST=lock_time_1ms`, `TEST=lock_time_1ms_minus` |
 | reference departure after lock | within +/-100 ns of due time plus codec latency | worst 5.4 ns | `make test TEST=departure` |
 | change of reference between talkers 200 ppm apart | lock only after a full good run on the new reference, then within +/-100 ns | lock 26 ticks after the change (3.2 ms after the commit), worst 3.9 ns after lock | `make test TEST=ref_switch_200ppm` |
+| lock dropped at a change of reference | within two word-clock periods and one servo tick of the commit | `SERVO_LOCK` 0 and `SERVO_LOCK_CHANGE` set at the first poll, 1 us after the `COMMIT` write, for a new reference at 48 kHz, at 96 kHz and disabled | `make test TEST=ref_change_lock_drop` |
 | buffer fill, talkers at +100 and -100 ppm, reset fill gains and limit, from equilibrium | within +/-2 samples of target, no slips | 47.79 to 47.84 and 48.16 to 48.21 samples for a target of 48, no slip | `make test TEST=fill_settle` |
 | buffer fill after the network delay moves by ten frames, talker 40 ppm fast, `FILL_SHIFTS` `KP_SHIFT` -4 and `KI_SHIFT` -7 and `FILL_LIMIT` 0x7FFF_FFFF (16 and 32 times the reset gains) | within +/-2 samples of target, no slips | 0.06 to 0.11 and 0.02 to 0.06 samples from the target of 64 over the last 10 ms, no slip; the ratio leaves its clamp 189.4 and 187.7 ms after the change, against bounds of 217.0 and 200.3 ms from the ratio clamp | `make test TEST=fill_offset`, `TEST=fill_offset_minus` |
 | THD+N, 997 Hz at -1 dBFS, ratio 1 +/- 200 ppm | -100 dB or better | -118.4 dB | `make test TEST=unit_resampler_thd_minus200`, `TEST=unit_resampler_thd_plus200` |
 | worst image, tones 1 to 20 kHz, ratio 1 +/- 200 ppm | -75 dB or below | -99.4 dB (20 kHz tone) | `make test TEST=unit_resampler_images_minus200`, `TEST=unit_resampler_images_plus200` |
 | jitter-buffer port, busy cycles a word-clock period at full load | mean at most 4,224 | mean 3,152, worst period 3,665 | `make test TEST=full_load` |
 | resampler issue cycles a period at full load | at most 6,144, at most 128 a job | mean 3,107, worst 3,454, worst job 128 | `make test TEST=full_load` |
-| standard cells outside the SRAM macros | fewer than 40,000 | 38,693 | `make synth` |
+| standard cells outside the SRAM macros | fewer than 40,000 | 39,030 | `make synth` |
 | multipliers in the Yosys statistics | exactly 2 | 2 | `make synth` |
-| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | 29 ps, and 11 ps in the synthesis estimate of the layout | `make synth` |
-| worst setup slack, bit clock at 40,690 ps | 0 ps or more | 10,247 ps | `make synth` |
-| layout: unrouted nets, router DRC violations | none | 0 of 48,710 signal nets and 0 | `make pnr` |
-| layout: worst setup slack, core clock, WC and BC | 0 ps or more | 317.5 ps and 894.2 ps | `make pnr` |
-| layout: worst setup slack, bit clock, WC and BC | 0 ps or more | 10,113.8 ps and 10,227.8 ps | `make pnr` |
-| layout: worst hold slack, core clock and bit clock, WC | 0 ps or more | 41.6 ps and 68.5 ps | `make pnr` |
-| layout: worst hold slack, core clock and bit clock, BC | 0 ps or more | 15.8 ps and 31.8 ps | `make pnr` |
-| layout: cells and area | | 45,594 logic cells (7,165.5 um2) and 11 macros (34,230.9 um2), core area 62,429 um2 | `make pnr` |
-| synthesized and routed netlists equal to the RTL | proved | both equivalent, one whole-block proof each (58 s and 71 s, 32,815 compare points, none open), with the control rule off, so glitches and clock-domain crossings are not checked | `make equiv` |
+| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | -3.5 ps, missed (see the known issues), and 14 ps in the synthesis estimate of the layout | `make synth` |
+| worst setup slack, bit clock at 40,690 ps | 0 ps or more | 2,359 ps, on a Gray write pointer under its crossing bound | `make synth` |
+| paths between the clocks, each under its maximum delay (one core period into the core clock and from the Gray write pointers, one bit period otherwise) | 0 ps or more | 2,013 ps into the core clock, 2,359 ps into the bit clock | `make synth` |
+| layout: unrouted nets, router DRC violations | none | 0 of 48,428 signal nets and 0 | `make pnr` |
+| layout: worst setup slack, core clock, WC and BC | 0 ps or more | 399.5 ps and 893.1 ps | `make pnr` |
+| layout: worst setup slack, bit clock, WC and BC | 0 ps or more | 2,418.0 ps and 2,519.9 ps, on Gray write pointers under their crossing bound | `make pnr` |
+| layout: paths between the clocks under their maximum delays, WC and BC | 0 ps or more | into the bit clock 2,418.0 ps and 2,519.9 ps, into the core clock 2,107.2 ps and 2,372.0 ps | `make pnr` |
+| layout: worst hold slack, core clock and bit clock, WC | 0 ps or more | 24.6 ps and 69.8 ps | `make pnr` |
+| layout: worst hold slack, core clock and bit clock, BC | 0 ps or more | 15.9 ps and 26.2 ps | `make pnr` |
+| layout: cells and area | | 45,276 logic cells (7,156.3 um2) and 11 macros (34,230.9 um2), core area 62,429 um2 | `make pnr` |
+| synthesized and routed netlists equal to the RTL | proved | both equivalent, one whole-block proof each (60 s and 58 s, 32,923 compare points, none open), with the control rule off, so glitches and clock-domain crossings are not checked | `make equiv` |
 | `bringup` on the synthesized and routed netlists | passes | pass on both, 9,614 checks, no failure | `make gate-bringup` |
 | control outputs known after reset from unknown values | every cycle checked | known on both netlists in all 40,000 core and 2,557 bit-clock cycles after reset release | `make gate-reset-x` |
 | formal proofs | every proof passes | 7 of 7 (3 unbounded, 4 bounded, depths in the verification document); the servo and rate estimator proofs leave `FREQ_LIMIT` and `FILL_LIMIT` free | `make formal` |
@@ -113,7 +116,8 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 
 - `fill_arrival_edge` fails. When the preparation of a frame catches a packet part way, the frame samples a fill that is short of the packet's remaining frames, and a measurement recorded in that frame carries the short sample (3 samples under `FILL` with 16-channel packets sent at the word-clock edge, in 9 of 50 measurements). `FILL` itself is right, and the next frame samples again. A rule in which the record takes the sample held before its frame fixes the test, but in the whole block it left the core clock 0.2 ps short in synthesis, so it is not in this release.
 - Fill sample at 96 and 192 kHz: the sample places a packet's arrival only to the group being prepared, so it moves in steps of up to 2 and 4 samples.
-- Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 2,593 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,784 against 6,000).
+- Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 2,930 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,769 against 6,000).
+- Synthesis timing: the netlist timed with ideal clocks and wires by fan-out misses the core clock by 3.5 ps (`make synth`), on the rate estimator's path from its work register through the loop adder back into it. Synthesis builds for its own estimate of the layout, which meets the clock by 14 ps, and trades the time that it leaves to spare for area, so the worst path of the netlist moves with unrelated changes. The layout meets the clock with 399.5 ps at WC.
 - Servo lock margin with 1 ms packets: over the half frame of starting errors the unit test's worst lock is 16.0 ms after the first tick, and a fixed-point model gives 17.0 ms when every word takes effect one tick after its measurement. With the 2.3 ms that the reference takes to start playing after the enable, little of the 20 ms target is left. A 100 ppm frequency step after lock peaks at 88 to 100 ns of phase error with 1 ms packets in the same model.
 - Servo hand-over at an unlock: the integrator takes `I + P_old - P_new` only when the output clamp did not act and the sum lies within the limit, and keeps its value otherwise. The word is continuous across the change of gains only while the acquisition proportional gain is not above the tracking one. The servo's `period_i` port is no longer read, since the half-frame test takes the period that the measurement carries.
 - `fill_offset` and `fill_offset_minus` pass with little margin on their `RATIO` check (1.3 ppm for `fill_offset_minus`), because at the check point the fill loop, which is faster than the timestamp loop at the test's gains, still moves the trim. Each simulates about 290 ms, about 690 CPU seconds in the simulator, so under heavy load they can reach the 900 s time-out of a test.
@@ -121,10 +125,14 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - `make coverage` is not in CI. A whole run needs about 8,000 CPU seconds (about 70 to 90 minutes on two cores), because Verilator simulates the top level at only 125 to 288 us a CPU second, mostly in the evaluation of the 206 gated clocks. Its one whole run, on the RTL before this release's loop and fill changes, gave 98.0 % of lines and 97.4 % of branches but hit only 56 of the 70 cover points: 13 were hit only by `packet_kinds`, which failed then and passes now, and `cover_ref_change_ramp` was hit by no test then. `ref_switch_old_ramps` now hits it (once, `make test-verilator TEST=ref_switch_old_ramps`). The whole run has not been repeated on this release's RTL.
 - The property modules of the asynchronous FIFO, the toggle synchronizer, the arbiter and the resampler run in the simulator only in `formal_props` and `formal_props_swapped`, not in the top-level tests. The servo, rate estimator and ingress property modules are bound to internal nets by name.
 - Mutant proofs do not use eqy, whose `sat` strategy passed a planted change that is not equivalent. m24 and m25 are proved by Yosys's equivalence passes with every other net matched. The proof of m45 from reset took 342 s in CI but up to an hour on a heavily loaded machine, and a proof that reaches 7,200 s fails `make mutants`. m41 is waived on the evidence of tests and m21 by reasoning. `missed_group_frames`, which kills m15 and m47, reads the scheduler's ports and does not run on a netlist.
+- A change of reference to a stream whose port is in a bit-clock reset is announced to the servo only when the port has left reset, because the stream reaches no group boundary before, so until then the lock stays up to holdover. A selection that moves away from a stream and back within one group still announces a change when it returns, and the servo drops its lock.
+- A core reset within about one bit clock of the period start that enables a port can capture the rate and channel count while they change. The port stops at the next period start, because its enable is then low, and captures both again at its next enable. A core reset holds each port's core side in reset until the bit clock runs.
+- `RATIO` and `PHASE_ERROR` keep their values for the one cycle in which a stream stops being resampled. No APB read returns them together with a `STATE` that is not playing.
+- A write of `COEF_DATA_HI` with `pstrb[0]` low still writes the table word, with the held high byte, and advances `COEF_INDEX`. The interface's byte-lane rule does not state this.
 - Word-clock edges 256 and 512 bit clocks after an edge both start a period by the interface's rule, so the reference then plays one frame early (`wclk_half_glitch`). What the servo does after that is not checked.
 - `lock_time_1ms` passes with acquisition gains a few steps off their reset values, because the servo scales the gains to the measurement interval.
 - `FREQ_LIMIT` saturates at `0x00F0_0000` (about 3,662 ppm), which keeps the word-clock periods inside the scheduler's check only while the synthesizer stays within 100 ppm of its nominal frequency. A time increment of 256 ns or more is always taken as a step of the local time.
 - Under Verilator a reset synchronizer whose output starts at zero makes no edge, so the flops behind it keep their random start values until their first clock edge. The codec monitor starts no frame while the bit-clock reset is asserted for that reason, and any new monitor of outputs during a reset needs the same guard.
 - A resampled stream that plays sample codes at a moving ratio is tracked weakly by the testbench, because a code ramp's outputs also fit read positions a few hundredths of a sample away, and they hide single-sample errors of about one LSB. `commit_random` therefore gives the resampled streams random samples.
 - Timestamps one group apart or closer at a ratio above one (96 and 192 kHz with short packets) do not each give a measurement: a timestamp passed in a group that already holds a record is dropped.
-- Layout: `make equiv` proves the synthesized and routed netlists equal to the RTL with the control rule off, so glitches on clocks and resets and the clock-domain crossings are not checked by the proof. `make gate-bringup` and `make gate-reset-x` pass on both netlists in simulations without timing. Not run: a simulation with the extracted delays, any gate-level test other than `bringup` and the start from unknown values, and a DRC or LVS check of the merged GDS outside the router. The hold margin at the BC corner is 15.8 ps.
+- Layout: `make equiv` proves the synthesized and routed netlists equal to the RTL with the control rule off, so glitches on clocks and resets and the clock-domain crossings are not checked by the proof. `make gate-bringup` and `make gate-reset-x` pass on both netlists in simulations without timing. Not run: a simulation with the extracted delays, any gate-level test other than `bringup` and the start from unknown values, and a DRC or LVS check of the merged GDS outside the router. The hold margin at the BC corner is 15.9 ps.
