@@ -277,7 +277,7 @@ The period rule of the codec ports, the clock gates of the ports and the registe
      - The servo's lock runs survived a change of reference, a realignment and holdover, so a switch between talkers 200 ppm apart could lock on the first good error and then exceed 100 ns while locked.
      - major
      - Holdover, a change of reference and a realignment end both lock runs, so a lock after any of them needs a full good run on the new timing.
-     - ``unit_servo_lock_ticks`` (holdover), ``unit_servo_realign``, ``unit_servo_enable`` and ``unit_servo_random`` (change of reference), ``ref_switch_200ppm``
+     - ``unit_servo_lock_ticks`` (holdover), ``unit_servo_realign``, ``unit_servo_enable``, ``unit_servo_random`` and ``unit_servo_ref_change`` (change of reference), ``ref_switch_200ppm``, ``ref_change_lock_drop``
    * - C9
      - A measurement record made before a change of reference and reported after it has no defined output.
      - major
