@@ -451,7 +451,7 @@ Since every row is marked for CI, ``make mutants`` runs the same rows as ``make 
 Coverage
 --------
 
-Every test of the lists also runs under Verilator, from one build of each testbench: the top-level testbench with the RTL, the formal harness with the RTL, and each unit testbench with its own files. The test is chosen at run time by ``+TEST``, as in the simulator, and a test must pass in both. ``make coverage`` builds the testbenches, runs every test of every list that ``make test`` runs with ``COV_JOBS`` tests at a time (every core unless set), merges the coverage data of the tests that passed with ``verilator_coverage`` and measures the line and branch coverage of the files under ``rtl/`` alone. CI runs ``make coverage``. ``make test-verilator TEST=name`` runs one test, or a comma-separated list, from the same build.
+Every test of the lists also runs under Verilator, from one build of each testbench: the top-level testbench with the RTL, the formal harness with the RTL, and each unit testbench with its own files. The test is chosen at run time by ``+TEST``, as in the simulator, and a test must pass in both. ``make coverage`` builds the testbenches, runs every test of every list that ``make test`` runs with ``COV_JOBS`` tests at a time (every core unless set), merges the coverage data of the tests that passed with ``verilator_coverage`` and measures the line and branch coverage of the files under ``rtl/`` alone. CI does not run ``make coverage``, whose whole run takes too long for it, and runs five tests under Verilator with ``make test-verilator`` instead. ``make test-verilator TEST=name`` runs one test, or a comma-separated list, from the same build.
 
 Each test runs under a limit of CPU time that follows its simulated length. ``dv/coverage/run_times.txt`` holds the simulated length and the CPU time of every test in a whole run, and the runner writes the same table for its own run as ``run_times.txt`` in its build folder. A test may use three times the CPU time per simulated microsecond of the slowest test of its testbench in that table, over its own recorded length, plus 60 s. A test with no recorded length gets 900 s, and the runner names such tests. The wall-clock limit is four times the CPU limit, for a machine whose cores are shared. The tests that took the most CPU time start first, because the run cannot end before its longest test, and tests with no recorded time follow the order of ``dv/coverage/long_first.txt``. When a test is made much longer, its row in the table must be taken from a new whole run, or the test can reach its limit.
 
@@ -505,7 +505,7 @@ The cover points are concurrent ``cover property`` statements in ``bmcr_tb_cover
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``make coverage`` with seed 1 on the RTL of commit 29ea909, with ``COV_JOBS=3`` under ``nice`` on a machine loaded to between 20 and 35 on 8 cores. The run took 6,914 s of wall time and 8,072 CPU seconds, 1,410 s of the wall time the build of the seven testbenches (about 1,020 CPU seconds). It merges the 122 tests that passed. No line is excluded.
+The figures below come from one run of ``make coverage`` with seed 1 on the RTL of this release, with ``COV_JOBS=5`` under ``nice`` on a machine that ran other simulations beside it on 8 cores. The run took 3,320 s of wall time and 13,693 CPU seconds, 534 s of the wall time the build of the seven testbenches. It merges the 136 tests that passed. No line is excluded.
 
 .. list-table::
    :header-rows: 1
@@ -515,17 +515,15 @@ The figures below come from one run of ``make coverage`` with seed 1 on the RTL 
      - result
    * - lines of ``rtl/``
      - 90 %
-     - 98.0 % (2,510 of 2,561)
+     - 98.2 % (2,564 of 2,611)
    * - branches of ``rtl/``
      - 90 %
-     - 97.4 % (2,133 of 2,191)
+     - 97.8 % (2,183 of 2,233)
    * - cover points
      - every point hit
-     - 56 of 70, so the target fails
+     - 70 of 70
 
-No test failed, reached its limit or crashed, apart from the three known failures ``fill_offset``, ``fill_offset_minus`` and ``packet_kinds``, which failed as in the simulator. Only tests that pass count, so the data of ``packet_kinds`` is left out, and 13 of the 14 cover points missed are hit by that test alone: ``cover_late_s``, ``cover_stale_s`` and ``cover_overrun_s`` for streams 1 to 3, and ``cover_gap_s`` and ``cover_discontinuity_s`` for streams 2 and 3 (read from its own coverage data, where each has 1 to 3 hits). ``cover_ref_change_ramp`` was hit by no test of this run, ``ref_switch_ramp`` included. These cover points need a passing test each before ``make coverage`` can pass.
-
-In an earlier run, on the RTL before this release's fault fixes, six tests failed under Verilator that pass in the simulator. ``formal_props`` and ``formal_props_swapped`` failed because a draw inside a truncated remainder gave the harness's random jobs start slots beyond their depth, and the job shape assumption failed. The harness now draws each field into a variable first, and both tests pass under Verilator and, with the same stimulus as before, in the simulator. ``bringup_random``, ``ref_bypass_random``, ``reset_bclk_random`` and ``reset_core_random`` start every flop of the model from a random value, and under Verilator the disabled port 3 plays data in its first frame after the bit-clock reset. ``reset_core_random`` also ramps port 0 away from any gap before its core reset. The cause was in the testbench: a reset synchronizer whose output starts at zero makes no edge in Verilator, so the output flops behind it kept their random values until their first clock edge, and the codec monitor read that as a frame. The codec monitor now starts no frame while the bit-clock reset is asserted, and the four tests pass under Verilator. The known failures that ran (``commit_random``, ``period_bounds``, ``lock_time_1ms``, ``unit_servo_lock_time_1ms``, ``unit_rate_overshoot``, ``unit_timebase_reset``, ``unit_timebase_random`` and ``unit_timebase_tick``) failed under Verilator as in the simulator, and none passed.
+No test failed, reached its limit or crashed, apart from the known failure ``fill_arrival_edge``, which failed as in the simulator. The least covered unit is the counter array of the register file (88.6 % of lines and 80.0 % of branches). No test leaves a counter event waiting for the shared incrementer, and none brings a counter to its maximum.
 
 Run time
 ~~~~~~~~
