@@ -87,6 +87,7 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | lock dropped at a change of reference | within two word-clock periods and one servo tick of the commit | `SERVO_LOCK` 0 and `SERVO_LOCK_CHANGE` set at the first poll, 1 us after the `COMMIT` write, for a new reference at 48 kHz, at 96 kHz and disabled | `make test TEST=ref_change_lock_drop` |
 | buffer fill, talkers at +100 and -100 ppm, reset fill gains and limit, from equilibrium | within +/-2 samples of target, no slips | 47.79 to 47.84 and 48.16 to 48.21 samples for a target of 48, no slip | `make test TEST=fill_settle` |
 | buffer fill after the network delay moves by ten frames, talker 40 ppm fast, `FILL_SHIFTS` `KP_SHIFT` -4 and `KI_SHIFT` -7 and `FILL_LIMIT` 0x7FFF_FFFF (16 and 32 times the reset gains) | within +/-2 samples of target, no slips | 0.06 to 0.11 and 0.02 to 0.06 samples from the target of 64 over the last 10 ms, no slip; the ratio leaves its clamp 189.4 and 187.7 ms after the change, against bounds of 217.0 and 200.3 ms from the ratio clamp | `make test TEST=fill_offset`, `TEST=fill_offset_minus` |
+| buffer fill after the network delay moves by ten frames, talker 40 ppm fast, reset `FILL_SHIFTS` and `FILL_LIMIT` | within +/-2 samples of target, no slips, from ln(50) fill time constants (2.55 s) after the change | missed: `fill_offset_reset_minus` read `FILL` 3.59 samples from the target 2.84 s after the change, and its fill was not sampled after three commits near 1.28 s; `fill_offset_reset` passes with 0.21 and 0.25 samples at worst over 10 ms from 2.55 s and 3.26 s, no slip, but read `FILL` outside +/-2 samples up to 2.33 s after the change, against 1.05 s from the loop's first-order model; both on the RTL before this release's repairs | `make test TEST_LISTS=dv/tests/long.tests TEST=fill_offset_reset`, `TEST=fill_offset_reset_minus` |
 | THD+N, 997 Hz at -1 dBFS, ratio 1 +/- 200 ppm | -100 dB or better | -118.4 dB | `make test TEST=unit_resampler_thd_minus200`, `TEST=unit_resampler_thd_plus200` |
 | worst image, tones 1 to 20 kHz, ratio 1 +/- 200 ppm | -75 dB or below | -99.4 dB (20 kHz tone) | `make test TEST=unit_resampler_images_minus200`, `TEST=unit_resampler_images_plus200` |
 | jitter-buffer port, busy cycles a word-clock period at full load | mean at most 4,224 | mean 3,152, worst period 3,665 | `make test TEST=full_load` |
@@ -115,6 +116,7 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 Each line is a failing test, a missed target or a feature not yet built, with its reason. None of them corrupts audio data or hangs the block.
 
 - `fill_arrival_edge` fails. When the preparation of a frame catches a packet part way, the frame samples a fill that is short of the packet's remaining frames, and a measurement recorded in that frame carries the short sample (3 samples under `FILL` with 16-channel packets sent at the word-clock edge, in 9 of 50 measurements). `FILL` itself is right, and the next frame samples again. A rule in which the record takes the sample held before its frame fixes the test, but in the whole block it left the core clock 0.2 ps short in synthesis, so it is not in this release.
+- Buffer fill after a ten-frame change of the network delay at the reset fill gains misses its target: `fill_offset_reset_minus` fails. When the talker's packets cross a frame boundary, every 0.52 s with a talker 40 ppm fast, a `FILL` read can lie more than 2 samples from the target (3.59 samples 2.84 s after the change, after the check time of 2.55 s), and a commit can go without a fill sample within two frames (three commits near 1.28 s). `fill_offset_reset` passes but read `FILL` outside +/-2 samples 2.33 s after the change. The cause in the fill sampling was not found. Each run took about 2.5 hours, they are outside CI, and ran on the RTL before this release's repairs, which change neither the fill loop nor the fill sampling.
 - Fill sample at 96 and 192 kHz: the sample places a packet's arrival only to the group being prepared, so it moves in steps of up to 2 and 4 samples.
 - Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 2,930 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,769 against 6,000).
 - Synthesis timing: the netlist timed with ideal clocks and wires by fan-out misses the core clock by 3.5 ps (`make synth`), on the rate estimator's path from its work register through the loop adder back into it. Synthesis builds for its own estimate of the layout, which meets the clock by 14 ps, and trades the time that it leaves to spare for area, so the worst path of the netlist moves with unrelated changes. The layout meets the clock with 399.5 ps at WC.
