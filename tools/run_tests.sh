@@ -47,7 +47,9 @@ run_one() {
   case "$list" in dv/unit/*) rtl="" ;; esac
   rm -rf "$out"
   mkdir -p "$out"
-  timeout "${TEST_TIMEOUT:-900}" poppy sim --timescale 1ns/1ps $rtl -f "$list" --top "$top" \
+  # one simulation thread a test, because the tests already run one a core and more threads
+  # only share the same cores
+  timeout "${TEST_TIMEOUT:-900}" poppy sim --threads 1 --timescale 1ns/1ps $rtl -f "$list" --top "$top" \
     --seed "$SEED" +SEED="$SEED" +TEST="$name" +OUTDIR="$out" "${args[@]}" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && [ -n "$post" ]; then
