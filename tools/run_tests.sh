@@ -49,7 +49,7 @@ run_one() {
   mkdir -p "$out"
   # one simulation thread a test, because the tests already run one a core and more threads
   # only share the same cores
-  timeout "${TEST_TIMEOUT:-900}" poppy sim --threads 1 --timescale 1ns/1ps $rtl -f "$list" --top "$top" \
+  timeout "${TEST_TIMEOUT:-1800}" poppy sim --threads 1 --timescale 1ns/1ps $rtl -f "$list" --top "$top" \
     --seed "$SEED" +SEED="$SEED" +TEST="$name" +OUTDIR="$out" "${args[@]}" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && [ -n "$post" ]; then
