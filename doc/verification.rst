@@ -235,7 +235,7 @@ The servo and rate estimator tests compare the recorded errors with the sampled 
 
 The estimator follows the theory. With a trim limit of 10 us the fill keeps all but 0.48 samples of the error. The reset limit of 2.56 ms holds 123 samples at 48 kHz, so the error is taken out at the fill loop's own time constant, and after 3,000 measurements 5.62 samples remain. The figures come from ``make test TEST=unit_rate_fill_plus10 SEED=1``, and ``unit_rate_fill_minus10`` gives the same with the opposite sign.
 
-The top-level loop tests give these results with seed 1, each measured by ``make test TEST=name SEED=1``. ``fill_offset`` and ``fill_offset_minus`` simulate about 290 ms each and took 26 and 25 minutes of wall time in one run of the whole suite with two tests at a time on a loaded machine, longer than the 900 s time-out of a test, so that run set ``TEST_TIMEOUT=2400``.
+The top-level loop tests give these results with seed 1, each measured by ``make test TEST=name SEED=1``. ``fill_offset`` and ``fill_offset_minus`` simulate about 290 ms each. Run on one simulation thread each, as ``make test`` runs every test, they reached about 200 ms in 900 s of wall time beside the rest of the suite on 8 cores, so a test's wall-clock limit (``TEST_TIMEOUT``) is 1,800 s.
 
 .. list-table::
    :header-rows: 1

@@ -122,7 +122,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - Synthesis timing: the netlist timed with ideal clocks and wires by fan-out misses the core clock by 3.5 ps (`make synth`), on the rate estimator's path from its work register through the loop adder back into it. Synthesis builds for its own estimate of the layout, which meets the clock by 14 ps, and trades the time that it leaves to spare for area, so the worst path of the netlist moves with unrelated changes. The layout meets the clock with 399.5 ps at WC.
 - Servo lock margin with 1 ms packets: over the half frame of starting errors the unit test's worst lock is 16.0 ms after the first tick, and a fixed-point model gives 17.0 ms when every word takes effect one tick after its measurement. With the 2.3 ms that the reference takes to start playing after the enable, little of the 20 ms target is left. A 100 ppm frequency step after lock peaks at 88 to 100 ns of phase error with 1 ms packets in the same model.
 - Servo hand-over at an unlock: the integrator takes `I + P_old - P_new` only when the output clamp did not act and the sum lies within the limit, and keeps its value otherwise. The word is continuous across the change of gains only while the acquisition proportional gain is not above the tracking one. The servo's `period_i` port is no longer read, since the half-frame test takes the period that the measurement carries.
-- `fill_offset` and `fill_offset_minus` pass with little margin on their `RATIO` check (1.3 ppm for `fill_offset_minus`), because at the check point the fill loop, which is faster than the timestamp loop at the test's gains, still moves the trim. Each simulates about 290 ms, about 690 CPU seconds in the simulator, so under heavy load they can reach the 900 s time-out of a test.
+- `fill_offset` and `fill_offset_minus` pass with little margin on their `RATIO` check (1.3 ppm for `fill_offset_minus`), because at the check point the fill loop, which is faster than the timestamp loop at the test's gains, still moves the trim. Each simulates about 290 ms and takes about 1,000 s of wall time on one simulation thread, so a test's wall-clock limit is 1,800 s, and under heavy load they can still reach it.
 - The ingress model of the testbench classifies packets against the tail and horizon that the scheduler publishes, sampled at each packet's first beat, so a scheduler fault in those values shows only in the output comparisons. A change of the tail within the few cycles before the ingress reads it, with a packet exactly on a bound, would make the model and the RTL disagree. Netlist runs and the reference stream of `overrun` use an estimate from the codec outputs instead.
 - `make coverage` is not in CI. Its whole run took 13,693 CPU seconds on a shared machine (3,320 s of wall time with five tests at a time on 8 cores, so well over an hour on two cores), because Verilator simulates the top level at only 125 to 288 us a CPU second, mostly in the evaluation of the gated clocks. CI runs five tests under Verilator instead. In the counter array of the register file no test leaves an event waiting for the shared incrementer or brings a counter to its maximum.
 - The property modules of the asynchronous FIFO, the toggle synchronizer, the arbiter and the resampler run in the simulator only in `formal_props` and `formal_props_swapped`, not in the top-level tests. The servo, rate estimator and ingress property modules are bound to internal nets by name.
