@@ -70,7 +70,7 @@ This is release 1.0 of Beatrice-MCR. It has every feature of its requirements, i
 | `make gate-bringup` | after `make pnr`: the `bringup` test on the synthesized and the routed netlist with the cell models | no |
 | `make gate-reset-x` | after `make pnr`: each netlist started from unknown values, through reset, checking that every control output is known | no |
 
-`.ci/run` runs the targets marked for CI. On a clean clone on 8 cores, with other work running beside it, it took 26 minutes: lint 3 s, elab under a second, test 959 s, formal 138 s, the Verilator build with its five tests 120 s, and mutants 342 s. The test step is set by `fill_offset` and `fill_offset_minus`, which simulate about 290 ms each, and the mutants step by the proof of m45. The resampler precision checks need NumPy and SciPy, which the CI script installs from PyPI. The team's synthesis, layout, simulation and equivalence tools, their versions and the step each one runs are listed in `tools/README.rst`.
+`.ci/run` runs the targets marked for CI. On a clean clone on 8 cores with no other work running it took 29 minutes: lint 3 s, elab under a second, test 1,049 s, formal 163 s, the Verilator build with its five tests 138 s, and mutants 367 s. The test step is set by `fill_offset` and `fill_offset_minus`, which simulate about 290 ms each, and the mutants step by the proof of m45. Each test of the simulator runs on one thread, one test a core. The resampler precision checks need NumPy and SciPy, which the CI script installs from PyPI. The team's synthesis, layout, simulation and equivalence tools, their versions and the step each one runs are listed in `tools/README.rst`.
 
 The block is laid out whole, from `syn/config.mk` and `syn/bmcr.sdc`, because synthesis gives fewer than 40,000 standard cells.
 
