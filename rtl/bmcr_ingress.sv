@@ -54,6 +54,17 @@ module bmcr_ingress
     logic [SlotW-1:0] depth;
   } ring_cfg_t;
 
+  // the published state of a stream, less the flag of the packet being written
+  typedef struct packed {
+    logic active;
+    logic [IndexW-1:0] commit_index;
+    logic [SlotW-1:0] commit_slot;
+    logic [IndexW-1:0] first_valid;
+    logic gap_valid;
+    logic [IndexW-1:0] gap_start;
+    logic [IndexW-1:0] gap_end;
+  } stream_state_t;
+
   typedef enum logic [2:0] {
     PktIdle,
     PktLoad,
@@ -94,7 +105,7 @@ module bmcr_ingress
   logic in_packet_q;
 
   // stream state
-  bmcr_ingress_pub_t stream_state_q[NumStreams];
+  stream_state_t stream_state_q[NumStreams];
   logic [NumStreams-1:0] restart_pending_q;
   logic [NumStreams-1:0] play_mask_q;
   logic [NumStreams-1:0] locked;
@@ -112,7 +123,7 @@ module bmcr_ingress
   logic enable_q;
   logic stream_active_q;
   logic play_valid_q;
-  bmcr_ingress_pub_t current;
+  stream_state_t current;
   bmcr_play_pub_t current_play;
   logic [ChanW-1:0] last_channel;
   logic [TsIndexW-1:0] ts_index_q;
@@ -154,6 +165,8 @@ module bmcr_ingress
   logic room_one_q;
   logic room_two_q;
   logic advanced_q;
+  logic writing_q;
+  logic writes_done;
   logic grant;
   logic slot_free;
   logic frame_start;
@@ -575,6 +588,22 @@ module bmcr_ingress
     end
   end
 
+  // packet being written, from its first write until its last write is granted, which is the
+  // cycle before its commit index takes its final value. a start or resynchronization sets the
+  // commit index at the decision, so the flag rises there for those packets
+  assign writes_done = (cut_q || !(state_q inside {PktSettle, PktFill, PktData})) &&
+      (!wr_valid_q || grant);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writing_q <= 1'b0;
+    end else if (write_load || anchor) begin
+      writing_q <= 1'b1;
+    end else if (writes_done) begin
+      writing_q <= 1'b0;
+    end
+  end
+
   assign jb_wr_valid_o = wr_valid_q;
   assign jb_wr_o = wr_q;
 
@@ -687,7 +716,16 @@ module bmcr_ingress
       end
     end
 
-    assign pub_o[s] = stream_state_q[s];
+    assign pub_o[s] = '{
+            active: stream_state_q[s].active,
+            commit_index: stream_state_q[s].commit_index,
+            commit_slot: stream_state_q[s].commit_slot,
+            first_valid: stream_state_q[s].first_valid,
+            gap_valid: stream_state_q[s].gap_valid,
+            gap_start: stream_state_q[s].gap_start,
+            gap_end: stream_state_q[s].gap_end,
+            writing: writing_q && here
+        };
     assign evt_o[s] = (evt_stream_q == StreamW'(s)) ? evt_q : '0;
     assign resync_o[s] = resync_q && (evt_stream_q == StreamW'(s));
   end
@@ -771,6 +809,8 @@ module bmcr_ingress
       locked[stream_q] |=> !locked[stream_q] || $stable(
       ring_q
   ));
+  a_writing_owner_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writing_q |-> locked[stream_q]);
   a_write_owner_locked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) jb_wr_valid_o |-> locked[stream_q]);
   // the active configuration changes only with a restart pulse
@@ -784,17 +824,25 @@ module bmcr_ingress
     logic [IndexW-1:0] span;
     logic [IndexW-1:0] last_commit_q;
     logic last_anchor_q;
+    logic last_writing_q;
     assign span = stream_state_q[s].commit_index - stream_state_q[s].first_valid;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        last_commit_q <= '0;
-        last_anchor_q <= 1'b0;
+        last_commit_q  <= '0;
+        last_anchor_q  <= 1'b0;
+        last_writing_q <= 1'b0;
       end else begin
-        last_commit_q <= stream_state_q[s].commit_index;
-        last_anchor_q <= anchor && (stream_q == StreamW'(s));
+        last_commit_q  <= stream_state_q[s].commit_index;
+        last_anchor_q  <= anchor && (stream_q == StreamW'(s));
+        last_writing_q <= pub_o[s].writing;
       end
     end
+
+    // the flag is low only while the commit index holds for the packet
+    a_commit_moves_while_writing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (stream_state_q[s].commit_index != last_commit_q) && !last_anchor_q |-> last_writing_q);
 
     a_commit_monotonic :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -164,6 +164,7 @@ package bmcr_pkg;
     logic gap_valid;
     logic [IndexW-1:0] gap_start;
     logic [IndexW-1:0] gap_end;
+    logic writing;
   } bmcr_ingress_pub_t;
 
   // scheduler to ingress, per stream

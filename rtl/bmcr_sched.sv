@@ -109,6 +109,7 @@ module bmcr_sched
   logic [OvershootW-PosFracW-1:0] prep_head_whole_q;
   logic [TsIndexW-1:0] start_index[NumStreams];
   logic signed [ErrorW-1:0] prep_fill;
+  logic prep_writing_q;
   logic [NumStreams-1:0] look_ahead_q;
   logic [PosW-1:0] pos[NumStreams];
   logic [NumStreams-1:0] resampled;
@@ -156,6 +157,7 @@ module bmcr_sched
         .prep_head_whole_i(prep_head_whole_q),
         .start_index_o    (start_index[s]),
         .prep_fill_i      (prep_fill),
+        .prep_writing_i   (prep_writing_q),
         .look_ahead_i     (look_ahead_q[s]),
         .pos_o            (pos[s]),
         .ratio_i          (ratio_i[s]),
@@ -341,6 +343,15 @@ module bmcr_sched
   assign gap_end_half = half_difference(prep_index, prep_pub.gap_end, high, borrow_q[3]);
   assign head_diff = prep_index[TsIndexW-1:0] - ts_head_i[prep_sel_q].index;
   assign head_start_diff = ts_head_i[prep_sel_q].index - start_index[prep_sel_q];
+
+  // whether a packet of the stream was being written as its commit index was read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prep_writing_q <= 1'b0;
+    end else if (prep_stage_q == PrepLow) begin
+      prep_writing_q <= prep_pub.writing;
+    end
+  end
 
   // from gap_start - 24 up to gap_end, exclusive
   assign gap_near = (gap_start_half[IndexHalfW-1:0] == '1)
@@ -716,6 +727,34 @@ module bmcr_sched
       |-> $stable(
       prep_sel_q
   ) && (prep_index == prep_index_q));
+
+  // a held fill sample comes from a preparation that read no packet part way, and its whole
+  // commit index was read in one cycle with the flag
+  logic [NumStreams-1:0] read_writing_q;
+  logic [NumStreams-1:0] was_playing_q;
+  logic signed [ErrorW-1:0] last_fill_q[NumStreams];
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_fill_check
+    always_ff @(posedge clk_i) begin
+      if ((prep_stage_q == PrepLow) && (prep_sel_q == StreamW'(s))) begin
+        read_writing_q[s] <= pub_i[s].writing;
+      end
+      was_playing_q[s] <= state[s] == StPlaying;
+      last_fill_q[s]   <= status_o[s].fill;
+    end
+
+    a_fill_whole_packet :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (status_o[s].fill != last_fill_q[s]) && was_playing_q[s] |-> !read_writing_q[s]);
+  end
+
+  a_commit_read_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (prep_stage_q == PrepHigh) |-> (prep_commit[IndexW-1:IndexHalfW] == $past(
+      prep_pub.commit_index[IndexW-1:IndexHalfW]
+  )) && (prep_writing_q == $past(
+      prep_pub.writing
+  )));
 
   a_underrun_at_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

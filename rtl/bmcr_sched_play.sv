@@ -42,6 +42,7 @@ module bmcr_sched_play
     input  logic               [OvershootW-PosFracW-1:0] prep_head_whole_i,
     output logic               [           TsIndexW-1:0] start_index_o,
     input  logic signed        [             ErrorW-1:0] prep_fill_i,
+    input  logic                                         prep_writing_i,
     input  logic                                         look_ahead_i,
     output logic               [               PosW-1:0] pos_o,
     output logic                                         resampled_o,
@@ -173,6 +174,8 @@ module bmcr_sched_play
   logic commit_moved;
   logic fill_due_q;
   logic fill_take_q;
+  logic fill_ready;
+  logic fill_retry;
   logic signed [ErrorW-1:0] fill_held_q;
 
   // frame descriptor
@@ -241,6 +244,7 @@ module bmcr_sched_play
     pub_i.gap_valid,
     pub_i.gap_start,
     pub_i.gap_end,
+    pub_i.writing,
     head_i.index
   };
 
@@ -752,7 +756,12 @@ module bmcr_sched_play
   assign commit_moved = pub_i.commit_index[0] != commit_lsb_q;
 
   // the preparation reads the commit index in the cycle after its grant, so a step seen up to
-  // the grant is in the sample, and a later one leaves the flag set for the next frame
+  // the grant is in the sample, and a later one leaves the flag set for the next frame. a
+  // preparation that read the index while a packet was being written takes no sample and leaves
+  // the flag set, so that every sample holds whole packets
+  assign fill_ready   = (frame_q == FrPrep) && prep_done_i && fill_take_q;
+  assign fill_retry   = fill_ready && prep_writing_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_lsb_q <= 1'b0;
@@ -762,14 +771,14 @@ module bmcr_sched_play
     end else begin
       commit_lsb_q <= pub_i.commit_index[0];
       if (prep_grant_i) begin
-        fill_take_q <= (fill_due_q || commit_moved) && (state_q == StPlaying);
+        fill_take_q <= (fill_due_q || commit_moved || fill_retry) && (state_q == StPlaying);
         fill_due_q  <= state_q != StPlaying;
-      end else if (commit_moved || (state_q != StPlaying)) begin
+      end else if (commit_moved || fill_retry || (state_q != StPlaying)) begin
         fill_due_q <= 1'b1;
       end
       if (state_q != StPlaying) begin
         fill_held_q <= '0;
-      end else if ((frame_q == FrPrep) && prep_done_i && fill_take_q) begin
+      end else if (fill_ready && !prep_writing_i) begin
         fill_held_q <= prep_fill_i;
       end
     end
@@ -898,6 +907,10 @@ module bmcr_sched_play
   a_fill_move_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit_moved && !prep_grant_i |=> fill_due_q);
+
+  // a preparation that met a packet part way leaves the flag set
+  a_fill_retry_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_retry && !prep_grant_i |=> fill_due_q);
 
   a_fill_idle_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
