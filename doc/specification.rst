@@ -203,7 +203,7 @@ Ports
    * - ``pub_o``
      - out
      - ``bmcr_ingress_pub_t [4]``
-     - commit index and slot, first valid index, gap record
+     - commit index and slot, first valid index, gap record, packet being written
    * - ``resync_o``
      - out
      - 4 pulses
@@ -227,6 +227,8 @@ Behaviour
 Beats enter a holding FIFO of eight entries and the first beat's sideband a header register, so ``tready`` stays high while the RAM port is busy. The header keeps the presentation time as its difference to the arrival time. When the header is taken, the ingress copies the base, ring depth and channel count of the packet's stream from ``stream_ctl_i`` and reads its ``LATENCY`` there, and the packet is written under that copy. The first beat is classified by the rules of the interface. The horizon and tail come from ``play_i``. While ``play_i[s].valid`` is low, no packet is late by index and the overrun test is not made, so the newest audio overwrites the oldest while the playout aligns. The first valid index still follows the commit index.
 
 Sample b of a packet has channel ``b mod C``. The write address starts at ``base + slot`` for each frame and moves by D per channel. After the write grant of a frame's last beat the commit index moves by one and the commit slot moves by one with wrap at D. ``pub_o`` shows the new values on the next cycle.
+
+``pub_o[s].writing`` is high while a packet of stream s is being written. It rises in the cycle in which the packet's first jitter-buffer write (zero-fill or sample) is presented, or for a start or resynchronization in the cycle in which the commit index shows the packet's first index. It falls in the cycle after the last write of the packet is granted, which is the cycle in which the commit index shows its last move for the packet, so the commit index never moves again for a packet once the flag is low. An incomplete last frame of a malformed packet is written and holds the flag for its own writes. After an overrun cut the flag falls once the writes before the cut are granted. A dropped packet never raises it, and it is low through reset and a restart. The ingress writes one packet at a time, so one flag and the packet's stream number make up the four outputs.
 
 A start or resynchronization sets the commit index and first valid index to the packet's first index and the commit slot to zero, clears the gap record, discards that stream's queued timestamps and pulses ``resync_o``. The first valid index then follows the commit index so that ``commit_index - first_valid`` never exceeds D. This keeps every index comparison of the playout within 2^31.
 
@@ -317,7 +319,7 @@ Ports
    * - ``pub_i``, ``resync_i``
      - in
      - from the ingress
-     - per-stream indices
+     - per-stream indices and the flag of a packet being written
    * - ``play_o``
      - out
      - ``bmcr_play_pub_t [4]``
@@ -483,11 +485,11 @@ A report gives a measurement, and an aligning frame a verdict, only if a word-cl
 Fill
 ~~~~
 
-The fill of a stream is ``commit_index * 2^16 - floor(n * 2^16)`` for the read position n (i of the reference, x of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in the first frame that is prepared after the stream's commit index has moved, from the commit index as the frame is prepared and the read position of that frame before its advance, and the sample is held until the next one. Because the read position moves only between frames, the sample is the fill just after the commit, resolved to the fraction of x, and a change of theta moves it continuously. It does not depend on the frame in which a measurement falls.
+The fill of a stream is ``commit_index * 2^16 - floor(n * 2^16)`` for the read position n (i of the reference, x of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in the first frame that is prepared after the stream's commit index has moved and that reads no packet part way, from the commit index as the frame is prepared and the read position of that frame before its advance, and the sample is held until the next one. Because the read position moves only between frames, the sample is the fill just after the commit, resolved to the fraction of x, and a change of theta moves it continuously. It does not depend on the frame in which a measurement falls.
 
-Each stream has a flag that is set whenever its commit index moves and while it is not playing. A frame prepared with the flag set takes the sample and clears the flag as it reads the commit index. The commit index moves over a packet one frame at a time within the few hundred core cycles that its writes take, so a preparation can catch a packet part way. The rest of the packet sets the flag again, and the next prepared frame samples again. A stream's frames are prepared one after the other once the report of the group before has come, so the sample resolves the arrival of a packet to the preparation of a group rather than to a frame. At 96 kHz and 192 kHz it can therefore move by up to two and four samples as the arrival crosses the start of a group's preparation.
+Each stream has a flag that is set whenever its commit index moves and while it is not playing. A frame prepared with the flag set clears it at the grant of its preparation, which reads the whole commit index and ``pub_i[s].writing`` in the next cycle. The frame takes the sample only if ``writing`` was low in that cycle. The commit index moves over a packet one frame at a time within the few hundred core cycles that its writes take, so a preparation can fall inside a packet's writes. Such a preparation takes no sample and sets the flag again, and a later frame samples. A commit move up to the grant is in the sample, and a later one sets the flag again. Every sample, and so ``FILL`` and every record, therefore holds the fill just after the latest whole packet was committed. A sample is taken within one group after the packet's last commit move, given the stream is prepared every group. A stream's frames are prepared one after the other once the report of the group before has come, so the sample resolves the arrival of a packet to the preparation of a group rather than to a frame. At 96 kHz and 192 kHz it can therefore move by up to two and four samples as the arrival crosses the start of a group's preparation.
 
-A measurement record takes the held sample as its frame records, after the frame's own sample if it takes one. A record made at an alignment comes before its frame is prepared, and takes the sample of that frame. The record carries the sample to ``ref_meas_o.fill`` or ``rate_meas_o.fill``, and the rate estimator's fill loop uses ``rate_meas_o.fill``. A frame that catches a packet part way and records in the same frame gives its record a sample that is short of the packet's remaining frames.
+A measurement record takes the held sample as its frame records, after the frame's own sample if it takes one. A record made at an alignment comes before its frame is prepared, and takes the sample of that frame. The record carries the sample to ``ref_meas_o.fill`` or ``rate_meas_o.fill``, and the rate estimator's fill loop uses ``rate_meas_o.fill``. A record made in a frame whose preparation fell inside a packet's writes carries the sample held from before that packet.
 
 ``status_o[s].fill`` is the held sample of stream s. It is zero while the stream is not playing and until the first frame that the stream prepares as playing, which samples because the flag is still set. ``status_o[s].ratio`` is ``ratio_i[s]``.
 
@@ -671,7 +673,7 @@ So a sample that leaves late raises the ratio and the stream reads faster, and a
 
 The fill loop holds the ring at its target by giving up the presentation-time alignment of the stream. Its trim moves the time at which each index leaves by up to ``FILL_LIMIT``, at most 8.39 ms and 2.56 ms at reset (123 samples at 48 kHz). A change of the network delay within that range is taken out of the fill, and the stream's samples then leave early or late against their presentation times by the change. Beyond it, theta stays at the limit and the fill keeps the rest. The trim acts through the timestamp loop, so the ratio clamp bounds the speed of the correction. A fill error of N samples needs at least ``N / (1,000 ppm - d)`` frames, where d is the talker's offset against the word clock in the direction of the correction. Ten samples at 48 kHz with a talker 40 ppm fast take at least 217 ms, whatever the fill gains. W is held while the ratio is clamped in its direction, because T would otherwise wind up over the slew and overshoot the target by as much again.
 
-The fill loop therefore sees one definition of fill, the one of section Scheduler, Fill: the commit index minus the read position in samples with 16 fraction bits, signed 32 bits, sampled in the first frame prepared after the commit index moved and held, so it is the fill just after the latest commit. The record takes the held sample and carries it as ``bmcr_meas_t.fill``. The stream's ``FILL`` register shows the held sample, which can be newer than the one of the last measurement. Over a packet interval the fill falls by ``PACKET_FRAMES`` from that value, so a ring held at ``FILL_TARGET`` holds ``FILL_TARGET - PACKET_FRAMES`` samples just before a packet lands.
+The fill loop therefore sees one definition of fill, the one of section Scheduler, Fill: the commit index minus the read position in samples with 16 fraction bits, signed 32 bits, sampled in the first frame prepared after the commit index moved while no packet of the stream is being written, and held, so it is the fill just after the latest whole packet was committed. The record takes the held sample and carries it as ``bmcr_meas_t.fill``. The stream's ``FILL`` register shows the held sample, which can be newer than the one of the last measurement. Over a packet interval the fill falls by ``PACKET_FRAMES`` from that value, so a ring held at ``FILL_TARGET`` holds ``FILL_TARGET - PACKET_FRAMES`` samples just before a packet lands.
 
 The loop state of each stream is written through clock gates (``bmcr_clock_gate``, section Wrappers) instead of a hold multiplexer per bit, one gate for each group that is written in the same cycle: the low and the high part of O, T, theta, R, and the commit group (ratio offset, saturation flags, counts, lock and ``phase_error_o``). The gates of R and of the commit group are also open while the stream is not resampled, which clears them. The enables are formed from flops and settle within half a cycle. The first flag, the deferred step and ``lock_change_o`` keep their multiplexers.
 
