@@ -1246,6 +1246,7 @@ module bmcr_tb;
   `include "dv/tests/bmcr_tests_loops.svh"
   `include "dv/tests/bmcr_tests_coverage.svh"
   `include "dv/tests/bmcr_tests_sched.svh"
+  `include "dv/tests/bmcr_tests_edge.svh"
   `include "dv/tests/bmcr_tests_repairs.svh"
   `include "dv/tests/bmcr_tests_crossing.svh"
 
@@ -1270,6 +1271,7 @@ module bmcr_tb;
     if (!found) fork tests_loops_run(name, found); join
     if (!found) fork tests_coverage_run(name, found); join
     if (!found) fork tests_sched_run(name, found); join
+    if (!found) fork tests_edge_run(name, found); join
     if (!found) fork tests_repairs_run(name, found); join
     if (!found) fork tests_crossing_run(name, found); join
     if (!found) $fatal(1, "unknown test %s", name);
