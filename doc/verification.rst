@@ -150,7 +150,7 @@ Tests
    * - ``lock_time_1ms``, ``lock_time_1ms_minus``
      - lock within 20 ms with 1 ms packets from a synthesizer 100 ppm off, both signs, at the reset acquisition gains, then every reference sample within +/-100 ns for 10 ms
    * - ``fill_offset``, ``fill_offset_minus``
-     - the network delay of a resampled stream's packets drops or rises by ten frames after its first measurement while the timestamps stay, with the fill gains and trim limit written through ``FILL_SHIFTS`` (``KP_SHIFT`` -4, ``KI_SHIFT`` -7) and ``FILL_LIMIT`` (0x7FFF_FFFF). The ratio clamp bounds the correction (the unit specification, Rate estimator), so the test waits until ``RATIO`` has stayed off its clamp for 2 ms, and fails if that has not happened by the bound of ten samples at 1,000 ppm less the talker's drift in the direction of the correction (217 ms and 200 ms) plus the 32 ms that the timestamp loop takes to settle. Once the slower loop has settled to 2 % (the fill loop, whose time constant is 20 ms at the test's ``FILL_SHIFTS``, in 80 ms), ``FILL`` must lie within +/-2 samples of the target over 10 ms, ``RATIO`` must be at the talker's rate and off its clamp, and no sample may be played twice or skipped. Every ``FILL`` read must show the held fill sample of the scheduler's status, every measurement record must carry a sample held in the three frame periods before its report, and the last commit of every packet must be followed by a new sample within two frame periods
+     - the network delay of a resampled stream's packets drops or rises by ten frames after its first measurement while the timestamps stay, with the fill gains and trim limit written through ``FILL_SHIFTS`` (``KP_SHIFT`` -4, ``KI_SHIFT`` -7) and ``FILL_LIMIT`` (0x7FFF_FFFF). The ratio clamp bounds the correction (the unit specification, Rate estimator), so the test waits until ``RATIO`` has stayed off its clamp for 2 ms, and fails if that has not happened by the bound of ten samples at 1,000 ppm less the talker's drift in the direction of the correction (217 ms and 200 ms) plus the 32 ms that the timestamp loop takes to settle. Once the slower loop has settled to 2 % (the fill loop, whose time constant is 20 ms at the test's ``FILL_SHIFTS``, in 80 ms), ``FILL`` must lie within +/-2 samples of the target over 10 ms, ``RATIO`` must be at the talker's rate and off its clamp, and no sample may be played twice or skipped. Every ``FILL`` read must show the held fill sample of the scheduler's status, every measurement record must carry a sample held in the three frame periods before its report, and the last commit of every packet must be followed by a new sample within two frame periods. The status shows a new sample only when its value changes, and over a packet of n frames the sample stays the same when the read position advances by n within 2^-16 samples. A packet over which the ratio lies within 2^-16 / n of one (2.5 ppm for six frames) is therefore counted apart and not judged
    * - ``meas_count_plus1000``
      - a 48 kHz resampled stream at +1,000 ppm with two-frame packets, so its timestamps lie two groups apart. Over 48 ms, which holds at least one step of floor(x) over a timestamped index, from 6 ms after lock, every timestamp gives exactly one measurement at the rate estimator's ``rate_meas_i``, matched to its packet by the due time, with an overshoot in [0, 2) samples, and the steps of floor(x) over a timestamped index give overshoots of one sample or more
    * - ``freq_limit_max``, ``freq_limit_max_minus``

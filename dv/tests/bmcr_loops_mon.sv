@@ -31,6 +31,15 @@ package bmcr_loops_mon_pkg;
 
   fill_t held_fills[NumStreams][$];
   realtime commit_moves[NumStreams][$];
+  logic [IndexW-1:0] commit_values[NumStreams][$];
+
+  // ratio of each stream as the scheduler takes it, logged when it changes
+  typedef struct {
+    realtime at;
+    logic [RatioW-1:0] value;
+  } ratio_t;
+
+  ratio_t ratios[NumStreams][$];
 
   // servo events
   realtime servo_ticks[$];
@@ -46,6 +55,8 @@ package bmcr_loops_mon_pkg;
     issued_products.delete();
     foreach (held_fills[s]) held_fills[s].delete();
     foreach (commit_moves[s]) commit_moves[s].delete();
+    foreach (commit_values[s]) commit_values[s].delete();
+    foreach (ratios[s]) ratios[s].delete();
     servo_ticks.delete();
     servo_ref_changes.delete();
     servo_lock_rises.delete();
@@ -95,6 +106,9 @@ module bmcr_loops_rate_mon
       if (rst_ni === 1'b1 && (bmcr_loops_mon_pkg::held_fills[s].size() == 0 ||
                               bmcr_loops_mon_pkg::held_fills[s][$].value !== status_i[s].fill))
         bmcr_loops_mon_pkg::held_fills[s].push_back('{$realtime, status_i[s].fill});
+      if (rst_ni === 1'b1 && (bmcr_loops_mon_pkg::ratios[s].size() == 0 ||
+                              bmcr_loops_mon_pkg::ratios[s][$].value !== status_i[s].ratio))
+        bmcr_loops_mon_pkg::ratios[s].push_back('{$realtime, status_i[s].ratio});
     end
   end
 
@@ -112,8 +126,10 @@ module bmcr_loops_commit_mon
 
   always @(posedge clk_i) begin
     for (int s = 0; s < NumStreams; s++) begin
-      if (rst_ni === 1'b1 && pub_o[s].commit_index !== commit_before[s])
+      if (rst_ni === 1'b1 && pub_o[s].commit_index !== commit_before[s]) begin
         bmcr_loops_mon_pkg::commit_moves[s].push_back($realtime);
+        bmcr_loops_mon_pkg::commit_values[s].push_back(pub_o[s].commit_index);
+      end
       commit_before[s] <= pub_o[s].commit_index;
     end
   end

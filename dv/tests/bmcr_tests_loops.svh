@@ -32,6 +32,14 @@ localparam real LoopsRecordFrameUs = 3.0 * LoopsFrameNs / 1000.0;
 localparam real LoopsSampleAfterCommitUs = 2.0 * LoopsFrameNs / 1000.0;
 localparam real LoopsCommitBurstUs = 5.0;
 
+// The monitor logs a held sample only when its value changes, so a new sample equal to the one
+// before it cannot be told from a missing one. Over a packet of n frames the sample moves by
+// n * 2^16 - (floor(x' * 2^16) - floor(x * 2^16)), which is zero only when the read position
+// advanced by n within 2^-16, that is when the ratio offsets of those n frames add up to less
+// than 2^-16 (2.5 ppm each for six frames). Those packets are counted apart and not judged, since
+// the ports show no sample event.
+localparam longint LoopsEqualSampleLimit = 64'd65536;
+
 // index of the last held sample taken at or before a time, or -1
 function automatic int loops_held_at(int unsigned s, realtime at);
   int low;
@@ -60,6 +68,76 @@ function automatic bit loops_held_between(int unsigned s, realtime first_at, rea
   return 1'b0;
 endfunction
 
+// lowest and highest ratio - 1 of a stream in 2^-32 over a time span, 0 when no ratio was logged
+function automatic bit loops_ratio_offset_range(int unsigned s, realtime first_at, realtime last,
+                                                output longint lowest, output longint highest);
+  longint offset;
+  int low;
+  int high;
+  int middle;
+  bit found;
+
+  // the ratio in force at the start
+  low  = 0;
+  high = bmcr_loops_mon_pkg::ratios[s].size() - 1;
+  while (low < high) begin
+    middle = (low + high + 1) / 2;
+    if (bmcr_loops_mon_pkg::ratios[s][middle].at <= first_at) low = middle;
+    else high = middle - 1;
+  end
+
+  found   = 1'b0;
+  lowest  = 0;
+  highest = 0;
+  for (int i = low; i < bmcr_loops_mon_pkg::ratios[s].size(); i++) begin
+    if (bmcr_loops_mon_pkg::ratios[s][i].at > last) break;
+    offset = longint'(bmcr_loops_mon_pkg::ratios[s][i].value) - longint'(RatioOne);
+    if (!found || offset < lowest) lowest = offset;
+    if (!found || offset > highest) highest = offset;
+    found = 1'b1;
+  end
+  return found;
+endfunction
+
+// ratio - 1 of a stream at a time, in ppm
+function automatic real loops_ratio_offset_ppm(int unsigned s, realtime at);
+  longint lowest;
+  longint highest;
+  void'(loops_ratio_offset_range(s, at, at, lowest, highest));
+  return real'(lowest) / 4294.967296;
+endfunction
+
+// Whether the sample after the packet that ended with commit move i can equal the sample after
+// the packet that ended with move previous. The n frames between them add up their ratio
+// offsets, which lie between n times the lowest and n times the highest offset of the span.
+function automatic bit loops_equal_sample_possible(int unsigned s, int previous, int i);
+  longint frames;
+  longint lowest;
+  longint highest;
+  if (previous < 0) return 1'b0;
+  frames = longint'(bmcr_loops_mon_pkg::commit_values[s][i] -
+                    bmcr_loops_mon_pkg::commit_values[s][previous]);
+  if (!loops_ratio_offset_range(s, bmcr_loops_mon_pkg::commit_moves[s][previous],
+                                bmcr_loops_mon_pkg::commit_moves[s][i] +
+                                LoopsSampleAfterCommitUs * 1000.0 * SimPerLocalNs, lowest, highest))
+    return 1'b1;
+  return frames * lowest < LoopsEqualSampleLimit && frames * highest > -LoopsEqualSampleLimit;
+endfunction
+
+// whether commit move i is the last of its packet's writes
+function automatic bit loops_commit_ends_packet(int unsigned s, int i);
+  return i + 1 >= bmcr_loops_mon_pkg::commit_moves[s].size() ||
+      bmcr_loops_mon_pkg::commit_moves[s][i+1] - bmcr_loops_mon_pkg::commit_moves[s][i] >=
+      LoopsCommitBurstUs * 1000.0 * SimPerLocalNs;
+endfunction
+
+// whether commit move i is the first of its packet's writes
+function automatic bit loops_commit_starts_packet(int unsigned s, int i);
+  return i == 0 ||
+      bmcr_loops_mon_pkg::commit_moves[s][i] - bmcr_loops_mon_pkg::commit_moves[s][i-1] >=
+      LoopsCommitBurstUs * 1000.0 * SimPerLocalNs;
+endfunction
+
 function automatic void loops_check_fill_reads(int unsigned s, string what);
   realtime first_at;
   realtime last;
@@ -69,7 +147,11 @@ function automatic void loops_check_fill_reads(int unsigned s, string what);
   int unsigned records;
   int unsigned commits;
   int unsigned unsampled;
+  int unsigned undecided;
+  int unsigned equal_window;
+  bit possible;
   int following;
+  int previous;
   if (loops_fill_read_at[s].size() == 0) begin
     fail($sformatf("%s: no FILL reads to compare", what));
     return;
@@ -110,39 +192,60 @@ function automatic void loops_check_fill_reads(int unsigned s, string what);
                      bmcr_loops_mon_pkg::rate_records[i].meas.fill));
   end
 
-  // a new sample after the last commit move of each packet
+  // A new sample after the last commit move of each packet. A sample logged in the same time
+  // step as the move was taken from the commit index before it, so it counts as earlier.
   commits = 0;
   unsampled = 0;
+  undecided = 0;
+  equal_window = 0;
+  previous = -1;
   foreach (bmcr_loops_mon_pkg::commit_moves[s][i]) begin
+    if (!loops_commit_ends_packet(s, i)) continue;
     move = bmcr_loops_mon_pkg::commit_moves[s][i];
-    if (move < first_at || move > last - LoopsSampleAfterCommitUs * 1000.0 * SimPerLocalNs) continue;
-    if (i + 1 < bmcr_loops_mon_pkg::commit_moves[s].size() &&
-        bmcr_loops_mon_pkg::commit_moves[s][i+1] - move < LoopsCommitBurstUs * 1000.0 * SimPerLocalNs)
+    if (move < first_at || move > last - LoopsSampleAfterCommitUs * 1000.0 * SimPerLocalNs) begin
+      previous = i;
       continue;
+    end
     commits++;
+    possible = loops_equal_sample_possible(s, previous, i);
+    if (possible) equal_window++;
     following = loops_held_at(s, move) + 1;
     if (following < bmcr_loops_mon_pkg::held_fills[s].size() &&
         bmcr_loops_mon_pkg::held_fills[s][following].at - move <=
-        LoopsSampleAfterCommitUs * 1000.0 * SimPerLocalNs)
+        LoopsSampleAfterCommitUs * 1000.0 * SimPerLocalNs) begin
+      previous = i;
       continue;
-    unsampled++;
-    if (unsampled <= 3)
-      fail($sformatf("%s: no fill sample within %0.1f us of the commit at %0t", what,
-                     LoopsSampleAfterCommitUs, move));
+    end
+    if (possible) begin
+      undecided++;
+      if (undecided <= 3)
+        note($sformatf(
+             "%s: no new fill value within %0.1f us of the commit at %0t, at a ratio %0.3f ppm from one, where the sample can equal the one before",
+             what, LoopsSampleAfterCommitUs, move, loops_ratio_offset_ppm(s, move)));
+    end else begin
+      unsampled++;
+      if (unsampled <= 3)
+        fail($sformatf(
+             "%s: no fill sample within %0.1f us of the commit at %0t, at a ratio %0.3f ppm from one",
+             what, LoopsSampleAfterCommitUs, move, loops_ratio_offset_ppm(s, move)));
+    end
+    previous = i;
   end
   note($sformatf(
-       "%s: %0d FILL reads, %0d not the held sample; %0d records, %0d without a held sample; %0d packets committed, %0d without a new sample",
+       "%s: %0d FILL reads, %0d not the held sample; %0d records, %0d without a held sample; %0d packets committed, %0d without a new sample; %0d packets at a ratio that allows an equal sample, %0d of them without a new value and not judged",
        what,
        loops_fill_read_at[s].size(),
        wrong_reads,
        records,
        wrong_records,
        commits,
-       unsampled
+       unsampled,
+       equal_window,
+       undecided
        ));
-  check(loops_fill_read_at[s].size() >= 100 && records >= 20 && commits >= 20, $sformatf(
+  check(loops_fill_read_at[s].size() >= 100 && records >= 20 && commits - undecided >= 20, $sformatf(
         "%s: only %0d FILL reads, %0d records and %0d commits compared", what,
-        loops_fill_read_at[s].size(), records, commits));
+        loops_fill_read_at[s].size(), records, commits - undecided));
   check(wrong_reads == 0 && wrong_records == 0 && unsampled == 0, $sformatf(
         "%s: the fill sampling differs from the held sample (%0d reads, %0d records, %0d commits)",
         what, wrong_reads, wrong_records, unsampled));
@@ -451,9 +554,10 @@ localparam logic [31:0] LoopsFillLimitReset = 32'd655_360_000;
 localparam real LoopsResetNoteUs = 100_000.0;
 
 // FILL every 100 us up to a time after the change, with the worst distance from the target and
-// the last read outside +/-2 samples, and a note every 100 ms against the first-order decay
+// the last read outside +/-2 samples, and a note at each interval against the first-order decay
 task automatic loops_fill_track(string what, realtime shifted, real until_us, real start_error,
-                                real tau_us, inout real worst, inout real last_out_us);
+                                real tau_us, real note_us, inout real worst,
+                                inout real last_out_us);
   real fill;
   real ppm;
   real distance;
@@ -461,7 +565,7 @@ task automatic loops_fill_track(string what, realtime shifted, real until_us, re
   real since_us;
   real next_note_us;
   target = real'(stream_cfg[LoopsFillStream].fill_target);
-  next_note_us = LoopsResetNoteUs * $ceil(timing_us_since(shifted) / LoopsResetNoteUs);
+  next_note_us = note_us * $ceil(timing_us_since(shifted) / note_us);
   while (timing_us_since(shifted) < until_us) begin
     loops_read_fill(LoopsFillStream, fill);
     since_us = timing_us_since(shifted);
@@ -478,7 +582,7 @@ task automatic loops_fill_track(string what, realtime shifted, real until_us, re
            target + start_error * $exp(-since_us / tau_us),
            ppm
            ));
-      next_note_us += LoopsResetNoteUs;
+      next_note_us += note_us;
     end
     wait_us(LoopsResetTrackUs);
   end
@@ -563,7 +667,8 @@ task automatic test_loops_fill_offset_reset(real sign);
   // settling
   early_worst = 0.0;
   last_out_us = -1.0;
-  loops_fill_track(what, shifted, check_us, start_error, tau_us, early_worst, last_out_us);
+  loops_fill_track(what, shifted, check_us, start_error, tau_us, LoopsResetNoteUs, early_worst,
+                   last_out_us);
   check_at = $realtime;
   loops_fill_window(LoopsFillStream, LoopsResetWindowUs, 23.0, mean, low, high, ratio_ppm);
   check_worst = timing_abs(low - target) > timing_abs(high - target) ? timing_abs(low - target) :
@@ -592,7 +697,8 @@ task automatic test_loops_fill_offset_reset(real sign);
   // steady value
   late_worst = 0.0;
   late_out_us = -1.0;
-  loops_fill_track(what, shifted, steady_us, start_error, tau_us, late_worst, late_out_us);
+  loops_fill_track(what, shifted, steady_us, start_error, tau_us, LoopsResetNoteUs, late_worst,
+                   late_out_us);
   check(late_out_us < 0.0, $sformatf(
         "%s: FILL up to %0.3f samples from the target after the check time, outside +/-2 samples %0.1f ms after the change",
         what, late_worst, late_out_us / 1000.0));
