@@ -151,6 +151,8 @@ Tests
      - lock within 20 ms with 1 ms packets from a synthesizer 100 ppm off, both signs, at the reset acquisition gains, then every reference sample within +/-100 ns for 10 ms
    * - ``fill_offset``, ``fill_offset_minus``
      - the network delay of a resampled stream's packets drops or rises by ten frames after its first measurement while the timestamps stay, with the fill gains and trim limit written through ``FILL_SHIFTS`` (``KP_SHIFT`` -4, ``KI_SHIFT`` -7) and ``FILL_LIMIT`` (0x7FFF_FFFF). The ratio clamp bounds the correction (the unit specification, Rate estimator), so the test waits until ``RATIO`` has stayed off its clamp for 2 ms, and fails if that has not happened by the bound of ten samples at 1,000 ppm less the talker's drift in the direction of the correction (217 ms and 200 ms) plus the 32 ms that the timestamp loop takes to settle. Once the slower loop has settled to 2 % (the fill loop, whose time constant is 20 ms at the test's ``FILL_SHIFTS``, in 80 ms), ``FILL`` must lie within +/-2 samples of the target over 10 ms, ``RATIO`` must be at the talker's rate and off its clamp, and no sample may be played twice or skipped. Every ``FILL`` read must show the held fill sample of the scheduler's status, every measurement record must carry a sample held in the three frame periods before its report, and the last commit of every packet must be followed by a new sample within two frame periods. The status shows a new sample only when its value changes, and over a packet of n frames the sample stays the same when the read position advances by n within 2^-16 samples. A packet over which the ratio lies within 2^-16 / n of one (2.5 ppm for six frames) is therefore counted apart and not judged
+   * - ``fill_offset_cross``
+     - the setup and reset fill gains of ``fill_offset_reset_minus`` with the talker 250 ppm fast, so that within 250 ms of the ten-frame delay change the talker's packets cross a frame boundary every 83 ms and the ratio passes one, where the fill correction of about 320 ppm at first has decayed to the talker's offset. The fill cannot settle in that time, so every ``FILL`` read from the change on must be a sample of a whole packet, and the fill sampling checks of ``fill_offset`` must pass. A held sample is taken to have caught a packet part way when another sample follows it before the writes of the next packet begin
    * - ``meas_count_plus1000``
      - a 48 kHz resampled stream at +1,000 ppm with two-frame packets, so its timestamps lie two groups apart. Over 48 ms, which holds at least one step of floor(x) over a timestamped index, from 6 ms after lock, every timestamp gives exactly one measurement at the rate estimator's ``rate_meas_i``, matched to its packet by the due time, with an overshoot in [0, 2) samples, and the steps of floor(x) over a timestamped index give overshoots of one sample or more
    * - ``freq_limit_max``, ``freq_limit_max_minus``
@@ -254,6 +256,8 @@ The top-level loop tests give these results with seed 1, each measured by ``make
      - ``FILL`` 9.95 samples over the target after the delay change. ``RATIO`` is at its clamp for 144.5 ms in all and leaves it 189.4 ms after the change (bound 217.0 ms), and 80 ms later ``FILL`` reads 0.06 to 0.11 samples over the target, with ``RATIO`` at 111.3 ppm against the talker's 40.0 ppm, inside the tolerance of 88.3 ppm that the fill trim's slope gives. All 523 ``FILL`` reads show the held sample, all 2,246 records carry one, and all 2,244 packets are followed by a new sample
    * - ``fill_offset_minus``
      - ``FILL`` 9.97 samples under the target after the delay change. ``RATIO`` is at its clamp for 140.9 ms and leaves it 187.7 ms after the change (bound 200.3 ms), and 80 ms later ``FILL`` reads 0.02 to 0.06 samples over the target, with ``RATIO`` at 85.6 ppm against 40.0 ppm and a tolerance of 46.9 ppm
+   * - ``fill_offset_cross``
+     - fails. ``FILL`` 10.03 samples under the target after the delay change. ``RATIO`` moves in steps where the packets cross a frame boundary, from about -33 ppm to within 5 ppm of one about 125 ms after the change, where it stays until a step to 35 ppm near 200 ms. All 2,568 ``FILL`` reads show the held sample and all 2,007 records carry one. Of the 2,007 packets, 464 came at a ratio that allows an equal sample and 319 of those showed no new value, and every other packet was followed by a new sample. Two of the 2,524 ``FILL`` reads from the change on are samples of a packet caught part way, 3 samples under the sample that replaced them 19 us later, 115 ms and 197 ms after the change, where the packets cross a frame boundary. The test simulates 260 ms, which took 16 minutes on one thread beside other runs. It is listed in ``dv/tests/known_failures.txt``
    * - ``meas_count_plus1000``
      - 1,153 measurements for 1,153 timestamps, one with an overshoot of one sample or more, none of two or more
    * - ``ref_switch_200ppm``
@@ -325,7 +329,7 @@ The two runs on seed 1, made on the RTL before this release's repairs, which cha
    * - ``fill_offset_reset``
      - passes. ``FILL`` starts 9.99 samples over the target, follows the first-order decay within about 0.6 samples in its notes every 100 ms, lies within 0.21 samples of the target over 10 ms from 2.55 s and within 0.25 over 10 ms from 3.26 s, with ``RATIO`` at 32.2 ppm against the talker's 40.0 ppm. Single reads lie outside +/-2 samples until 2.33 s after the change, against 1.05 s for the decay, and none after the check time
    * - ``fill_offset_reset_minus``
-     - fails. ``FILL`` starts 10.00 samples under the target and lies within 0.20 samples over 10 ms from 2.55 s and within 0.38 over 10 ms from 3.26 s, but one read 2.84 s after the change lies 3.59 samples from the target, and the fill sampling check finds no fill sample within two frames of three commits near 1.28 s. Both times fall where the talker's packets cross a frame boundary. It is listed in ``dv/tests/known_failures.txt``
+     - fails. ``FILL`` starts 10.00 samples under the target and lies within 0.20 samples over 10 ms from 2.55 s and within 0.38 over 10 ms from 3.26 s, but one read 2.84 s after the change lies 3.59 samples from the target, and the fill sampling check finds no fill sample within two frames of three commits near 1.28 s. Both times fall where the talker's packets cross a frame boundary. It is listed in ``dv/tests/known_failures.txt``. The run was made before the new-sample check left out the packets after which the sample can repeat its value, and it has not been repeated since
 
 Formal proofs
 -------------

@@ -725,6 +725,138 @@ task automatic test_loops_fill_offset_reset(real sign);
        ));
 endtask
 
+// A sample that caught a packet part way is followed by another once the rest of the packet is
+// written, before the next packet's writes begin, while a sample of the whole packet holds until
+// the next packet. A FILL read is a whole-packet sample when one of the held samples that it can
+// match is not followed in that way.
+function automatic void loops_check_whole_reads(int unsigned s, string what, realtime from_time);
+  realtime starts[$];
+  realtime sampled_at;
+  realtime next_at;
+  int unsigned reads;
+  int unsigned short_reads;
+  int unsigned unclassified;
+  int held;
+  int replaced;
+  int low;
+  int high;
+  int middle;
+  bit matched;
+  bit whole;
+  bit known;
+  foreach (bmcr_loops_mon_pkg::commit_moves[s][i])
+    if (loops_commit_starts_packet(s, i)) starts.push_back(bmcr_loops_mon_pkg::commit_moves[s][i]);
+  reads = 0;
+  short_reads = 0;
+  unclassified = 0;
+  foreach (loops_fill_read_at[s][r]) begin
+    if (loops_fill_read_at[s][r] < from_time) continue;
+    reads++;
+    matched = 1'b0;
+    whole = 1'b0;
+    known = 1'b1;
+    held = loops_held_at(s, loops_fill_read_at[s][r]);
+    while (held >= 0 && !whole) begin
+      sampled_at = bmcr_loops_mon_pkg::held_fills[s][held].at;
+      if (bmcr_loops_mon_pkg::held_fills[s][held].value === loops_fill_read_value[s][r]) begin
+        matched = 1'b1;
+        replaced = held + 1;
+        if (held + 1 >= bmcr_loops_mon_pkg::held_fills[s].size()) begin
+          known = 1'b0;
+        end else begin
+          next_at = bmcr_loops_mon_pkg::held_fills[s][held+1].at;
+          // first packet start after the sample
+          low  = 0;
+          high = starts.size();
+          while (low < high) begin
+            middle = (low + high) / 2;
+            if (starts[middle] <= sampled_at) low = middle + 1;
+            else high = middle;
+          end
+          if (low < starts.size() && starts[low] <= next_at) whole = 1'b1;
+        end
+      end
+      if (sampled_at < loops_fill_read_at[s][r] - LoopsFillReadUs * 1000.0 * SimPerLocalNs) break;
+      held--;
+    end
+    if (whole) continue;
+    if (!matched || !known) begin
+      unclassified++;
+      if (unclassified <= 3)
+        fail($sformatf("%s: FILL 0x%08h read at %0t cannot be matched to a held sample and its successor",
+                       what, loops_fill_read_value[s][r], loops_fill_read_at[s][r]));
+      continue;
+    end
+    short_reads++;
+    if (short_reads <= 5)
+      fail($sformatf(
+           "%s: FILL %0.3f read at %0t is a sample that caught a packet part way, replaced at %0t by %0.3f",
+           what, loops_fill_of(loops_fill_read_value[s][r]), loops_fill_read_at[s][r],
+           bmcr_loops_mon_pkg::held_fills[s][replaced].at,
+           loops_fill_of(bmcr_loops_mon_pkg::held_fills[s][replaced].value)));
+  end
+  note($sformatf("%s: %0d FILL reads from %0t, %0d of a packet caught part way, %0d not classified",
+                 what, reads, from_time, short_reads, unclassified));
+  check(reads >= 100 && short_reads == 0 && unclassified == 0, $sformatf(
+        "%s: %0d of %0d FILL reads are not whole-packet samples (%0d not classified)", what,
+        short_reads + unclassified, reads, unclassified));
+endfunction
+
+// The setup and reset fill gains of fill_offset_reset_minus with the talker 250 ppm fast, so that
+// within 250 ms of the delay change its packets cross a frame boundary every 83 ms and the ratio
+// passes one, about tau ln(320 / 250) (161 ms) after the change, where the fill correction of
+// 320 ppm at first has decayed to the talker's offset. The fill cannot settle in that time, so
+// every FILL read from the change on must be a whole-packet sample and the sampling checks of
+// fill_offset must pass.
+localparam real LoopsCrossDriftPpm = 250.0;
+localparam real LoopsCrossRunUs = 250_000.0;
+localparam real LoopsCrossNoteUs = 10_000.0;
+
+task automatic test_loops_fill_offset_cross();
+  realtime shifted;
+  logic [31:0] data;
+  string what;
+  real tau_us;
+  real start_error;
+  real worst;
+  real last_out_us;
+  what = "fill_offset_cross";
+  loops_fill_setup(LoopsCrossDriftPpm);
+  tau_us = loops_fill_time_constant_us();
+  watchdog_cycles = longint'((LoopsCrossRunUs + 200_000.0) * 1000.0 / NominalIncrementNs);
+  loops_fill_start_offset(-1.0, what, shifted, start_error);
+  apb_read(RegFillShifts, data);
+  check(data == LoopsFillShiftsReset, $sformatf("%s: FILL_SHIFTS 0x%08h, reset value 0x%08h", what,
+                                                data, LoopsFillShiftsReset));
+  apb_read(RegFillLimit, data);
+  check(data == LoopsFillLimitReset, $sformatf("%s: FILL_LIMIT %0d, reset value %0d", what, data,
+                                               LoopsFillLimitReset));
+  note($sformatf(
+       "%s: talker %0.3f ppm against the reference talker, a frame crossing every %0.1f ms, fill time constant %0.1f ms",
+       what, loops_nominal_drift_ppm(LoopsFillStream),
+       LoopsFrameNs / timing_abs(loops_nominal_drift_ppm(LoopsFillStream)), tau_us / 1000.0));
+
+  worst = 0.0;
+  last_out_us = -1.0;
+  loops_fill_track(what, shifted, LoopsCrossRunUs, start_error, tau_us, LoopsCrossNoteUs, worst,
+                   last_out_us);
+  loops_check_fill_reads(LoopsFillStream, what);
+  loops_check_whole_reads(LoopsFillStream, what, shifted);
+  check(model_aligned[LoopsFillStream] && model_failures[LoopsFillStream] == 0, $sformatf(
+        "%s: port %0d slipped or repeated a sample (%0d mismatches)",
+        what,
+        LoopsFillStream,
+        model_failures[LoopsFillStream]
+        ));
+  timing_expect_clean("at the end");
+  expect_played(10_000);
+  timing_watch_run = 1'b0;
+  stop_talkers();
+  note($sformatf(
+       "figure %s start %0.3f, worst %0.3f samples from the target over %0.1f ms after the change",
+       what, start_error, worst, LoopsCrossRunUs / 1000.0));
+endtask
+
 // measurements of one stream matched to the talker's packets by their due times, while the
 // talker's history still holds them
 int unsigned loops_match_cursor;
@@ -1850,6 +1982,7 @@ task automatic tests_loops_run(input string name, output bit found);
     "fill_offset_minus": test_loops_fill_offset(-1.0);
     "fill_offset_reset": test_loops_fill_offset_reset(1.0);
     "fill_offset_reset_minus": test_loops_fill_offset_reset(-1.0);
+    "fill_offset_cross": test_loops_fill_offset_cross();
     "wclk_half_glitch": test_loops_wclk_half_glitch();
     "meas_count_plus1000": test_loops_meas_count();
     "lock_time_1ms": test_loops_lock_1ms(100.0);
