@@ -257,7 +257,7 @@ The top-level loop tests give these results with seed 1, each measured by ``make
    * - ``fill_offset_minus``
      - ``FILL`` 9.97 samples under the target after the delay change. ``RATIO`` is at its clamp for 140.9 ms and leaves it 187.7 ms after the change (bound 200.3 ms), and 80 ms later ``FILL`` reads 0.02 to 0.06 samples over the target, with ``RATIO`` at 85.6 ppm against 40.0 ppm and a tolerance of 46.9 ppm
    * - ``fill_offset_cross``
-     - fails. ``FILL`` 10.03 samples under the target after the delay change. ``RATIO`` moves in steps where the packets cross a frame boundary, from about -33 ppm to within 5 ppm of one about 125 ms after the change, where it stays until a step to 35 ppm near 200 ms. All 2,568 ``FILL`` reads show the held sample and all 2,007 records carry one. Of the 2,007 packets, 464 came at a ratio that allows an equal sample and 319 of those showed no new value, and every other packet was followed by a new sample. Two of the 2,524 ``FILL`` reads from the change on are samples of a packet caught part way, 3 samples under the sample that replaced them 19 us later, 115 ms and 197 ms after the change, where the packets cross a frame boundary. The test simulates 260 ms, which took 16 minutes on one thread beside other runs. It is listed in ``dv/tests/known_failures.txt``
+     - fails. ``FILL`` 10.03 samples under the target after the delay change. ``RATIO`` moves in steps where the packets cross a frame boundary, from about -33 ppm to within 5 ppm of one about 125 ms after the change, where it stays until a step to 35 ppm near 200 ms. All 2,568 ``FILL`` reads show the held sample and all 2,007 records carry one. Of the 2,007 packets, 464 came at a ratio that allows an equal sample and 319 of those showed no new value, and every other packet was followed by a new sample. Two of the 2,524 ``FILL`` reads from the change on are samples of a packet caught part way, 3 samples under the sample that replaced them 19 us later, 115 ms and 197 ms after the change, where the packets cross a frame boundary. The test simulates 260 ms, which took 16 minutes on one thread beside other runs. Under Verilator it has no recorded length yet, so ``make test-verilator TEST=fill_offset_cross`` and ``make coverage`` stop it at the default limit of 900 CPU seconds, which it did not finish in. It is listed in ``dv/tests/known_failures.txt``
    * - ``meas_count_plus1000``
      - 1,153 measurements for 1,153 timestamps, one with an overshoot of one sample or more, none of two or more
    * - ``ref_switch_200ppm``
