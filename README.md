@@ -117,7 +117,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 
 - `fill_arrival_edge` fails. When the preparation of a frame catches a packet part way, the frame samples a fill that is short of the packet's remaining frames, and a measurement recorded in that frame carries the short sample (3 samples under `FILL` with 16-channel packets sent at the word-clock edge, in 9 of 50 measurements). `FILL` itself is right, and the next frame samples again. A rule in which the record takes the sample held before its frame fixes the test, but in the whole block it left the core clock 0.2 ps short in synthesis, so it is not in this release.
 - Buffer fill after a ten-frame change of the network delay at the reset fill gains misses its target: `fill_offset_reset_minus` fails. When the talker's packets cross a frame boundary, every 0.52 s with a talker 40 ppm fast, a `FILL` read can lie more than 2 samples from the target (3.59 samples 2.84 s after the change, after the check time of 2.55 s), and a commit can go without a fill sample within two frames (three commits near 1.28 s). `fill_offset_reset` passes but read `FILL` outside +/-2 samples 2.33 s after the change. The cause in the fill sampling was not found. Each run took about 2.5 hours, they are outside CI, and ran on the RTL before this release's repairs, which change neither the fill loop nor the fill sampling.
-- Fill sample at 96 and 192 kHz: the sample places a packet's arrival only to the group being prepared, so it moves in steps of up to 2 and 4 samples.
+- Fill sample at 96 and 192 kHz below the largest channel count: a frame that fits in the free entries of the port FIFO is followed at once by the preparation of the next, so the sample moves by up to 2 samples at 96 kHz (up to 5 channels) and 4 at 192 kHz (up to 2 channels, 2 samples with 3) as a packet's arrival crosses them. At the largest channel count it moves by one sample at each frame.
 - Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 2,930 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,769 against 6,000).
 - Synthesis timing: the netlist timed with ideal clocks and wires by fan-out misses the core clock by 3.5 ps (`make synth`), on the rate estimator's path from its work register through the loop adder back into it. Synthesis builds for its own estimate of the layout, which meets the clock by 14 ps, and trades the time that it leaves to spare for area, so the worst path of the netlist moves with unrelated changes. The layout meets the clock with 399.5 ps at WC.
 - Servo lock margin with 1 ms packets: over the half frame of starting errors the unit test's worst lock is 16.0 ms after the first tick, and a fixed-point model gives 17.0 ms when every word takes effect one tick after its measurement. With the 2.3 ms that the reference takes to start playing after the enable, little of the 20 ms target is left. A 100 ppm frequency step after lock peaks at 88 to 100 ns of phase error with 1 ms packets in the same model.
