@@ -31,8 +31,9 @@ localparam longint EdgeRatioMin = 64'd16_384;
 // A sweep over a whole period crosses the start of a group's preparation once, where the sample
 // moves one group later and FILL drops by the frames of a group. Each FILL read is therefore
 // compared with one level after adding back the frames of the groups between the packet's edge
-// and its sample. At 96 kHz a packet completed after the first frame of a group was prepared can
-// be sampled by the second frame, one sample lower, so a level one sample below is also accepted.
+// and its sample. At 96 kHz with 8 channels the port FIFO holds the second frame of a group back
+// by about half a period, so a packet completed after the first frame was prepared is sampled by
+// the second, one sample lower, and a level one sample below is also accepted.
 task automatic test_fill_edge_sweep(string what, bmcr_rate_e rate);
   logic [IndexW-1:0] start;
   logic [63:0] base_ns;
