@@ -151,8 +151,8 @@ These faults were found in the block as built, by review of its behaviour and by
    * - F9
      - The fill sample of F2 was taken in the frame that records a measurement. A talker's commit index moves by whole packets, so the sample was a whole number of packets minus the overshoot, and the number flipped when a packet landed within a frame of the measurement. With 6-frame packets single ``FILL`` reads spread from 60 to 65 for a target of 64 while the mean was held.
      - major
-     - Each stream holds the sample of the first frame prepared after its commit index moved, which is the fill just after the commit. A flag per stream is set by every step of the commit index, so a packet caught part way is sampled again by the next frame. The record, the fill loop and ``FILL`` take the held sample, and the upper halves of the commit and first valid indices are now read with their lower halves. A record made in the frame that catches a packet part way still carries that frame's short sample, which ``fill_arrival_edge`` shows and lists as a known failure.
-     - ``fill_arrival``, ``fill_settle``, assertions ``a_fill_move_due`` and ``a_fill_idle_zero``
+     - Each stream holds the sample of the first frame prepared after its commit index moved, which is the fill just after the commit. A flag per stream is set by every step of the commit index. The ingress shows in ``pub_o[s].writing`` that a packet of the stream is still being written, and a preparation that reads the flag high takes no sample and leaves the flag set, so every sample holds whole packets. The record, the fill loop and ``FILL`` take the held sample, and the upper halves of the commit and first valid indices are read with their lower halves.
+     - ``fill_arrival``, ``fill_arrival_edge``, ``fill_edge_sweep``, ``fill_edge_sweep_96k``, ``fill_offset_cross``, ``fill_settle``, assertions ``a_fill_move_due``, ``a_fill_idle_zero``, ``a_fill_retry_due``, ``a_fill_whole_packet`` and ``a_commit_moves_while_writing``
 
 Review of the area plan
 -----------------------

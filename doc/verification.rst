@@ -130,7 +130,9 @@ Tests
    * - ``fill_arrival``
      - a resampled stream whose 6-frame packets land half a frame after a word-clock edge, with the synthesizer at a fixed rate and no fill trim. The packets' timestamps stay while their arrival moves one frame later every eight packets, up to five frames. ``FILL``, read two frames after each arrival, must hold one level within 0.05 samples at each delay and drop by one sample per frame of delay within 0.25 samples, and every measurement in a hold must carry that level within 0.05 samples. With seed 1 (``make test TEST=fill_arrival SEED=1``) ``FILL`` reads 65 to 60 for delays of zero to five frames. The RTL that sampled the fill in the frame that records a measurement fails the test, with ``FILL`` from 60 to 65 at no delay and 59 at delays of two to five frames
    * - ``fill_arrival_edge``
-     - ``fill_arrival`` with 16-channel packets sent at the word-clock edge, so that the preparation of a frame catches every packet part way and the next frame samples again. It fails and is listed in ``dv/tests/known_failures.txt``, because a record made in the frame that caught the packet carries the short sample
+     - ``fill_arrival`` with 16-channel packets sent at the word-clock edge, so that the preparation of a frame falls inside the writes of every packet. That preparation takes no sample and a later frame samples the whole packet, so ``FILL`` and every measurement of a hold must carry the same level as in ``fill_arrival``. With seed 1 ``FILL`` reads 65 to 60 for delays of zero to five frames and all 50 measurements compared carry that level
+   * - ``fill_edge_sweep``, ``fill_edge_sweep_96k``
+     - a resampled stream of 6-frame packets (16 channels at 48 kHz, 8 at 96 kHz) whose timestamps stay on their grid while the arrival of its packets is swept over one word-clock period, in steps of 25 ns from 300 ns before an edge to 75 ns after it and of 250 ns from there on, so that the writes of some packets straddle a preparation at many cycle offsets. The word clock runs 60 ppm fast, so that the ratio stays off one and consecutive whole samples differ, and the test reads ``RATIO`` before every packet to confirm it. Every packet must give exactly one held sample, after its last commit move and within two word-clock periods of it, ``FILL`` read before the next packet must equal that sample, every ``FILL`` read must lie within 0.05 samples of one level once the groups between the packet's edge and its sample are added back (at 96 kHz a level one sample lower is also accepted, since the second frame of a group can take the sample), and every record must carry the sample of the latest packet or of the one before. The RTL that sampled a preparation inside a packet's writes fails both (14 and 3 packets with a short sample before their last commit move)
    * - ``commit_overlap``
      - a stream is moved onto the words of a playing stream whose own commit is refused in the same ``COMMIT``: the refused stream stops with its ``REFUSAL`` and ``COMMIT_ERROR``, the moved stream plays its reference samples intact from its new words
    * - ``commit_overlap_orders``
@@ -257,7 +259,7 @@ The top-level loop tests give these results with seed 1, each measured by ``make
    * - ``fill_offset_minus``
      - ``FILL`` 9.97 samples under the target after the delay change. ``RATIO`` is at its clamp for 140.9 ms and leaves it 187.7 ms after the change (bound 200.3 ms), and 80 ms later ``FILL`` reads 0.02 to 0.06 samples over the target, with ``RATIO`` at 85.6 ppm against 40.0 ppm and a tolerance of 46.9 ppm
    * - ``fill_offset_cross``
-     - fails. ``FILL`` 10.03 samples under the target after the delay change. ``RATIO`` moves in steps where the packets cross a frame boundary, from about -33 ppm to within 5 ppm of one about 125 ms after the change, where it stays until a step to 35 ppm near 200 ms. All 2,568 ``FILL`` reads show the held sample and all 2,007 records carry one. Of the 2,007 packets, 464 came at a ratio that allows an equal sample and 319 of those showed no new value, and every other packet was followed by a new sample. Two of the 2,524 ``FILL`` reads from the change on are samples of a packet caught part way, 3 samples under the sample that replaced them 19 us later, 115 ms and 197 ms after the change, where the packets cross a frame boundary. The test simulates 260 ms, which took 16 minutes on one thread beside other runs. Under Verilator it has no recorded length yet, so ``make test-verilator TEST=fill_offset_cross`` and ``make coverage`` stop it at the default limit of 900 CPU seconds, which it did not finish in. It is listed in ``dv/tests/known_failures.txt``
+     - passes. ``FILL`` 10.03 samples under the target after the delay change and 10.04 at worst over the 250 ms after it, since the fill cannot settle in that time. All 2,568 ``FILL`` reads show the held sample, all 2,007 records carry one, and none of the 2,524 reads from the change on is a sample of a packet caught part way. Of the 2,007 packets, 464 came at a ratio that allows an equal sample and 320 of those showed no new value, and every other packet was followed by a new sample. The RTL that sampled a preparation inside a packet's writes fails it, with two reads 3 samples under the whole sample that replaced them 19 us later, 115 ms and 197 ms after the change. The test simulates 260 ms, about 16 minutes on one thread beside other runs
    * - ``meas_count_plus1000``
      - 1,153 measurements for 1,153 timestamps, one with an overshoot of one sample or more, none of two or more
    * - ``ref_switch_200ppm``
