@@ -33,7 +33,7 @@ This is release 1.0 of Beatrice-MCR. It has every feature of its requirements, i
 - Late, missing, discontinuous, malformed and overrunning packets are dropped, zero-filled or resynchronized as the interface specifies, and counted. Two gaps closer than the mute ramp share one ramp.
 - One single-port jitter-buffer RAM of 12,288 words, partitioned into per-channel rings, with a first valid index so that a stream never plays unwritten words.
 - Media clock servo: a type-II PI loop from the reference stream's phase error to a 32-bit frequency word every 125 us, with acquisition and tracking gains scaled to the packet interval, anti-windup, lock qualified over elapsed ticks, holdover and realignment. The servo and the rate estimator share one module of loop arithmetic and one of lock runs.
-- Rate estimator: a timestamp loop and a slower fill loop per resampled stream, ratio clamped to 1 +/- 1,000 ppm, starting at equilibrium. The fill loop may move a stream against its presentation times by up to `FILL_LIMIT` (2.56 ms at reset) to hold its ring at the target. The fill is sampled in the first frame after each commit, so it is the level just after a packet has landed, and the loop and the `FILL` register use that held sample.
+- Rate estimator: a timestamp loop and a slower fill loop per resampled stream, ratio clamped to 1 +/- 1,000 ppm, starting at equilibrium. The fill loop may move a stream against its presentation times by up to `FILL_LIMIT` (2.56 ms at reset) to hold its ring at the target. The fill is sampled in the first frame prepared after a packet has been written whole, so it is the level just after the packet landed, and the loop and the `FILL` register use that held sample.
 - Polyphase resampler with 64 taps, 128 phases and linear interpolation between phases, from a symmetric 8,193-point prototype stored as 4,096 coefficient and delta pairs.
 - Four TDM ports at 48, 96 or 192 kHz with 32-bit slots on a 24.576 MHz bit clock. A word-clock period of the wrong length costs only the group it cuts, and later groups leave at their own edges.
 - APB4 registers with shadowed per-stream configuration, a commit whose partition check never leaves two enabled rings on one word (a refused stream is stopped and its reason is readable), status, counters and interrupts. The C header is `sw/bmcr_regs.h`.
@@ -92,19 +92,19 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | worst image, tones 1 to 20 kHz, ratio 1 +/- 200 ppm | -75 dB or below | -99.4 dB (20 kHz tone) | `make test TEST=unit_resampler_images_minus200`, `TEST=unit_resampler_images_plus200` |
 | jitter-buffer port, busy cycles a word-clock period at full load | mean at most 4,224 | mean 3,152, worst period 3,665 | `make test TEST=full_load` |
 | resampler issue cycles a period at full load | at most 6,144, at most 128 a job | mean 3,107, worst 3,454, worst job 128 | `make test TEST=full_load` |
-| standard cells outside the SRAM macros | fewer than 40,000 | 39,030 | `make synth` |
+| standard cells outside the SRAM macros | fewer than 40,000 | 38,869 | `make synth` |
 | multipliers in the Yosys statistics | exactly 2 | 2 | `make synth` |
-| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | -3.5 ps, missed (see the known issues), and 14 ps in the synthesis estimate of the layout | `make synth` |
-| worst setup slack, bit clock at 40,690 ps | 0 ps or more | 2,359 ps, on a Gray write pointer under its crossing bound | `make synth` |
-| paths between the clocks, each under its maximum delay (one core period into the core clock and from the Gray write pointers, one bit period otherwise) | 0 ps or more | 2,013 ps into the core clock, 2,359 ps into the bit clock | `make synth` |
-| layout: unrouted nets, router DRC violations | none | 0 of 48,428 signal nets and 0 | `make pnr` |
-| layout: worst setup slack, core clock, WC and BC | 0 ps or more | 399.5 ps and 893.1 ps | `make pnr` |
-| layout: worst setup slack, bit clock, WC and BC | 0 ps or more | 2,418.0 ps and 2,519.9 ps, on Gray write pointers under their crossing bound | `make pnr` |
-| layout: paths between the clocks under their maximum delays, WC and BC | 0 ps or more | into the bit clock 2,418.0 ps and 2,519.9 ps, into the core clock 2,107.2 ps and 2,372.0 ps | `make pnr` |
-| layout: worst hold slack, core clock and bit clock, WC | 0 ps or more | 24.6 ps and 69.8 ps | `make pnr` |
-| layout: worst hold slack, core clock and bit clock, BC | 0 ps or more | 15.9 ps and 26.2 ps | `make pnr` |
-| layout: cells and area | | 45,276 logic cells (7,156.3 um2) and 11 macros (34,230.9 um2), core area 62,429 um2 | `make pnr` |
-| synthesized and routed netlists equal to the RTL | proved | both equivalent, one whole-block proof each (60 s and 58 s, 32,923 compare points, none open), with the control rule off, so glitches and clock-domain crossings are not checked | `make equiv` |
+| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | 52.3 ps, and 12 ps in the synthesis estimate of the layout | `make synth` |
+| worst setup slack, bit clock at 40,690 ps | 0 ps or more | 2,369 ps, on a Gray write pointer under its crossing bound | `make synth` |
+| paths between the clocks, each under its maximum delay (one core period into the core clock and from the Gray write pointers, one bit period otherwise) | 0 ps or more | 2,013 ps into the core clock, 2,369 ps into the bit clock | `make synth` |
+| layout: unrouted nets, router DRC violations | none | 0 of 48,080 signal nets and 0 | `make pnr` |
+| layout: worst setup slack, core clock, WC and BC | 0 ps or more | 355.2 ps and 882.0 ps | `make pnr` |
+| layout: worst setup slack, bit clock, WC and BC | 0 ps or more | 2,403.7 ps and 2,514.5 ps, on Gray write pointers under their crossing bound | `make pnr` |
+| layout: paths between the clocks under their maximum delays, WC and BC | 0 ps or more | into the bit clock 2,403.7 ps and 2,514.5 ps, into the core clock 2,149.4 ps and 2,392.1 ps | `make pnr` |
+| layout: worst hold slack, core clock and bit clock, WC | 0 ps or more | 37.0 ps and 69.7 ps | `make pnr` |
+| layout: worst hold slack, core clock and bit clock, BC | 0 ps or more | 10.8 ps and 27.2 ps | `make pnr` |
+| layout: cells and area | | 44,926 logic cells (7,131.7 um2) and 11 macros (34,230.9 um2), core area 62,429 um2 | `make pnr` |
+| synthesized and routed netlists equal to the RTL | proved | both equivalent, one whole-block proof each (49 s and 45 s, 32,931 compare points, none open), with the control rule off, so glitches and clock-domain crossings are not checked | `make equiv` |
 | `bringup` on the synthesized and routed netlists | passes | pass on both, 9,614 checks, no failure | `make gate-bringup` |
 | control outputs known after reset from unknown values | every cycle checked | known on both netlists in all 40,000 core and 2,557 bit-clock cycles after reset release | `make gate-reset-x` |
 | formal proofs | every proof passes | 7 of 7 (3 unbounded, 4 bounded, depths in the verification document); the servo and rate estimator proofs leave `FREQ_LIMIT` and `FILL_LIMIT` free | `make formal` |
@@ -115,11 +115,10 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 
 Each line is a failing test, a missed target or a feature not yet built, with its reason. None of them corrupts audio data or hangs the block.
 
-- `fill_arrival_edge` fails. When the preparation of a frame catches a packet part way, the frame samples a fill that is short of the packet's remaining frames, and a measurement recorded in that frame carries the short sample (3 samples under `FILL` with 16-channel packets sent at the word-clock edge, in 9 of 50 measurements). `FILL` itself is right, and the next frame samples again. A rule in which the record takes the sample held before its frame fixes the test, but in the whole block it left the core clock 0.2 ps short in synthesis, so it is not in this release.
 - Buffer fill after a ten-frame change of the network delay at the reset fill gains misses its target: `fill_offset_reset_minus` fails. When the talker's packets cross a frame boundary, every 0.52 s with a talker 40 ppm fast, a `FILL` read can lie more than 2 samples from the target (3.59 samples 2.84 s after the change, after the check time of 2.55 s), and a commit can go without a fill sample within two frames (three commits near 1.28 s). `fill_offset_reset` passes but read `FILL` outside +/-2 samples 2.33 s after the change. The cause in the fill sampling was not found. Each run took about 2.5 hours, they are outside CI, and ran on the RTL before this release's repairs, which change neither the fill loop nor the fill sampling.
-- Fill sample at 96 and 192 kHz below the largest channel count: a frame that fits in the free entries of the port FIFO is followed at once by the preparation of the next, so the sample moves by up to 2 samples at 96 kHz (up to 5 channels) and 4 at 192 kHz (up to 2 channels, 2 samples with 3) as a packet's arrival crosses them. At the largest channel count it moves by one sample at each frame.
-- Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 2,930 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,769 against 6,000).
-- Synthesis timing: the netlist timed with ideal clocks and wires by fan-out misses the core clock by 3.5 ps (`make synth`), on the rate estimator's path from its work register through the loop adder back into it. Synthesis builds for its own estimate of the layout, which meets the clock by 14 ps, and trades the time that it leaves to spare for area, so the worst path of the netlist moves with unrelated changes. The layout meets the clock with 399.5 ps at WC.
+- The fill sampling checks of the loop tests see a new sample only when the held value changes, because no port shows a sample event. A packet over which the ratio lies within 2^-16 / n of one (2.5 ppm for six-frame packets) can give a sample equal to the one before, so such packets are counted apart and not judged. `fill_edge_sweep` and `fill_edge_sweep_96k` keep the ratio off one and judge every packet.
+- Fill sample at 96 and 192 kHz below the largest channel count: a frame that fits in the free entries of the port FIFO is followed at once by the preparation of the next, so the sample moves by up to 2 samples at 96 kHz (up to 5 channels) and 4 at 192 kHz (up to 2 channels, 2 samples with 3) as a packet's arrival crosses them. At the largest channel count it moves by one sample at each frame. These steps follow from the pacing of the frames by the port FIFO (the unit specification, Scheduler, Fill), and only the largest channel count at 96 kHz is tested (`fill_edge_sweep_96k`).
+- Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 2,769 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,662 against 6,000).
 - Servo lock margin with 1 ms packets: over the half frame of starting errors the unit test's worst lock is 16.0 ms after the first tick, and a fixed-point model gives 17.0 ms when every word takes effect one tick after its measurement. With the 2.3 ms that the reference takes to start playing after the enable, little of the 20 ms target is left. A 100 ppm frequency step after lock peaks at 88 to 100 ns of phase error with 1 ms packets in the same model.
 - Servo hand-over at an unlock: the integrator takes `I + P_old - P_new` only when the output clamp did not act and the sum lies within the limit, and keeps its value otherwise. The word is continuous across the change of gains only while the acquisition proportional gain is not above the tracking one. The servo's `period_i` port is no longer read, since the half-frame test takes the period that the measurement carries.
 - `fill_offset` and `fill_offset_minus` pass with little margin on their `RATIO` check (1.3 ppm for `fill_offset_minus`), because at the check point the fill loop, which is faster than the timestamp loop at the test's gains, still moves the trim. Each simulates about 290 ms and takes about 1,000 s of wall time on one simulation thread, so a test's wall-clock limit is 1,800 s, and under heavy load they can still reach it.
