@@ -809,6 +809,10 @@ module bmcr_ingress
       locked[stream_q] |=> !locked[stream_q] || $stable(
       ring_q
   ));
+  // a packet keeps its flag while its beats are still to come, even with its FIFO empty
+  a_writing_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      writing_q && (state_q inside {PktSettle, PktFill, PktData}) && !cut_q |=> writing_q);
   a_writing_owner_locked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) writing_q |-> locked[stream_q]);
   a_write_owner_locked :

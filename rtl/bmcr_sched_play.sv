@@ -228,7 +228,7 @@ module bmcr_sched_play
   assign ramp_busy    = (state_q == StPlaying) && (shift_q != ShiftMute);
   assign role_ready   = role_pending ? !(ramp_q && ramp_busy) : ramp_q;
   assign role_due     = !group_active_q && (ref_due || role_ready);
-  assign start_ready  = pub_i.active && !need_inactive_q;
+  assign start_ready  = pub_i.active && !need_inactive_q && !pub_i.writing;
   assign report_keep  = group_active_q && (group_tag_q == report_i.tag) && !report_i.missed;
   assign issue_last   = (channel_q + 1'b1) >= group_channels_q;
 
@@ -244,7 +244,6 @@ module bmcr_sched_play
     pub_i.gap_valid,
     pub_i.gap_start,
     pub_i.gap_end,
-    pub_i.writing,
     head_i.index
   };
 
@@ -771,7 +770,7 @@ module bmcr_sched_play
     end else begin
       commit_lsb_q <= pub_i.commit_index[0];
       if (prep_grant_i) begin
-        fill_take_q <= (fill_due_q || commit_moved || fill_retry) && (state_q == StPlaying);
+        fill_take_q <= (fill_due_q || commit_moved) && (state_q == StPlaying);
         fill_due_q  <= state_q != StPlaying;
       end else if (commit_moved || fill_retry || (state_q != StPlaying)) begin
         fill_due_q <= 1'b1;
@@ -910,7 +909,11 @@ module bmcr_sched_play
 
   // a preparation that met a packet part way leaves the flag set
   a_fill_retry_due :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_retry && !prep_grant_i |=> fill_due_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_retry |=> fill_due_q);
+
+  // a retry is seen outside a grant, because a preparation ends before the next one is granted
+  a_prep_done_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prep_done_i |-> !prep_grant_i);
 
   a_fill_idle_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
