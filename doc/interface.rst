@@ -421,7 +421,7 @@ Stream s has its registers at 0x100 + 0x40 s.
      - W1C
      - [0] ``LATE``, [1] ``MISSING``, [2] ``DISCONT``, [3] ``MALFORMED``, [4] ``OVERRUN``, [5] ``UNDERRUN``, [6] ``PORT_UNDERRUN``, [7] ``GROUP_MISSED``, [8] ``LOCK_CHANGE``, [9] ``COMMIT_ERROR``
 
-Reads of a shadow register return the shadow. The counters are 32 bits, stop at their maximum, and are cleared by a write of any value, whatever its ``pstrb``, which completes without ``pslverr``. A counter shows an event at most 24 cycles after the event. ``FILL`` is the stream's fill, the commit index minus the read position (the read index of the reference, the fractional read position of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in the first frame that the stream prepares after its commit index has moved and while no packet of the stream is being written, so it shows the fill just after the latest whole packet was committed, and it holds that sample until the next one. The rate estimator's fill loop takes the same held sample with each measurement. ``FILL`` reads zero while the stream is not playing and until the stream has prepared its first frame. ``RATIO``, ``PHASE_ERROR`` and ``LOCK`` read zero while the stream is not resampled.
+Reads of a shadow register return the shadow. The counters are 32 bits, stop at their maximum, and are cleared by a write of any value, whatever its ``pstrb``, which completes without ``pslverr``. A counter shows an event at most 24 cycles after the event. ``FILL`` is the stream's fill, the commit index minus the read position (the read index of the reference, the fractional read position of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in the first frame that the stream prepares after its commit index has moved and while no packet of the stream is being written, so it shows the fill just after the latest whole packet was committed, and it holds that sample until the next one. The rate estimator's fill loop takes the same held sample with each measurement. ``FILL`` reads zero while the stream is not playing and until the stream has taken its first sample, normally in its first prepared frame. ``RATIO``, ``PHASE_ERROR`` and ``LOCK`` read zero while the stream is not resampled.
 
 Commit
 ~~~~~~

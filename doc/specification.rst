@@ -433,7 +433,7 @@ The playout takes a stream's partition (base and D) when the stream is enabled a
 
 The reference stream is ``global_ctl_i.ref_select``. Its read index i advances by one per frame. Sample i of channel c is read from the ring when ``first_valid <= i < commit_index``. It is zero without a flag below the first valid index, and zero with ``UNDERRUN`` at or above the commit index.
 
-A resampled stream has a read position x with 32 fraction bits. It starts when ``pub_i[s].active`` is high at a group boundary, at ``x = commit_index - fill_target`` with a zero fraction. It advances by ``ratio_i[s]`` once per frame after that frame's jobs are issued. The job of channel c has ``start_slot`` at the slot of floor(x) - 31, ``ring_base = base + c * D``, and taps k from ``first_tap`` to ``end_tap - 1`` valid, where tap k reads index floor(x) - 31 + k. A tap below the first valid index is zero without a flag, and a tap at or above the commit index is zero with ``UNDERRUN``.
+A resampled stream has a read position x with 32 fraction bits. It starts when ``pub_i[s].active`` is high and ``pub_i[s].writing`` low at a group boundary, at ``x = commit_index - fill_target`` with a zero fraction, so that the start never takes a commit index part way through a packet. It advances by ``ratio_i[s]`` once per frame after that frame's jobs are issued. The job of channel c has ``start_slot`` at the slot of floor(x) - 31, ``ring_base = base + c * D``, and taps k from ``first_tap`` to ``end_tap - 1`` valid, where tap k reads index floor(x) - 31 + k. A tap below the first valid index is zero without a flag, and a tap at or above the commit index is zero with ``UNDERRUN``.
 
 The tail is the read index (reference) or floor(x) (resampled) minus 31, taken after the advance for the last produced frame. The horizon is i for the reference and floor(x) + 32 for a resampled stream, at the same point. ``play_o[s].valid`` is high while the stream is playing.
 
@@ -487,13 +487,13 @@ Fill
 
 The fill of a stream is ``commit_index * 2^16 - floor(n * 2^16)`` for the read position n (i of the reference, x of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in the first frame that is prepared after the stream's commit index has moved and that reads no packet part way, from the commit index as the frame is prepared and the read position of that frame before its advance, and the sample is held until the next one. Because the read position moves only between frames, the sample is the fill just after the commit, resolved to the fraction of x, and a change of theta moves it continuously. It does not depend on the frame in which a measurement falls.
 
-Each stream has a flag that is set whenever its commit index moves and while it is not playing. A frame prepared with the flag set clears it at the grant of its preparation, which reads the whole commit index and ``pub_i[s].writing`` in the next cycle. The frame takes the sample only if ``writing`` was low in that cycle. The commit index moves over a packet one frame at a time within the few hundred core cycles that its writes take, so a preparation can fall inside a packet's writes. Such a preparation takes no sample and sets the flag again, and a later frame samples. A commit move up to the grant is in the sample, and a later one sets the flag again. Every sample, and so ``FILL`` and every record, therefore holds the fill just after the latest whole packet was committed. A sample is taken within one group after the packet's last commit move, given the stream is prepared every group.
+Each stream has a flag that is set whenever its commit index moves and while it is not playing. A frame prepared with the flag set clears it at the grant of its preparation, which reads the whole commit index and ``pub_i[s].writing`` in the next cycle. The frame takes the sample only if ``writing`` was low in that cycle. The commit index moves over a packet one frame at a time within the few hundred core cycles that its writes take, so a preparation can fall inside a packet's writes. Such a preparation takes no sample and sets the flag again, and a later frame samples. A commit move up to the grant is in the sample, and a later one sets the flag again. Every sample, and so ``FILL`` and every record, therefore holds the fill just after the latest whole packet was committed. A sample is taken within one group after the packet's last commit move, given the stream is prepared every group and no later packet of the stream has begun its writes by then. A source that sends one stream's packets so slowly that their writes cover every preparation defers the sample for as long.
 
 The first frame of a group is prepared once the group's report has come, and each later frame once the frame before has been issued and all its entries have reached the port FIFO. The port FIFO paces them, because an entry is issued only when the FIFO has room for it. In steady play the FIFO of 16 entries still holds the C x F entries of the starting group at the report, so frame f of the new group is issued in full only after the port has sent C x (F + f + 1) - 16 of them. At the largest channel count (16 x 48 kHz / R) the frames of a group are therefore prepared about one frame period apart. The sample then resolves the arrival of a packet to a frame, and moves by one advance of the read position (one sample within 1,000 ppm) as the arrival crosses a preparation. With fewer channels, each frame that fits in the free entries is followed at once by the preparation of the next, within the time that its entries take to reach the FIFO, so the sample moves by one sample at each of these preparations within that short span. At 96 kHz it moves by two samples with up to five channels, and at 192 kHz by four samples with up to two channels and by two samples with three.
 
-A measurement record takes the held sample as its frame records, after the frame's own sample if it takes one. A record made at an alignment comes before its frame is prepared, and takes the sample of that frame. The record carries the sample to ``ref_meas_o.fill`` or ``rate_meas_o.fill``, and the rate estimator's fill loop uses ``rate_meas_o.fill``. A record made in a frame whose preparation fell inside a packet's writes carries the sample held from before that packet.
+A measurement record takes the held sample as its frame records, after the frame's own sample if it takes one. A record made at an alignment comes before its frame is prepared, and takes the sample of that frame, or zero if that preparation fell inside a packet's writes. The record carries the sample to ``ref_meas_o.fill`` or ``rate_meas_o.fill``, and the rate estimator's fill loop uses ``rate_meas_o.fill``. A record made in a frame whose preparation fell inside a packet's writes carries the sample held from before that packet.
 
-``status_o[s].fill`` is the held sample of stream s. It is zero while the stream is not playing and until the first frame that the stream prepares as playing, which samples because the flag is still set. ``status_o[s].ratio`` is ``ratio_i[s]``.
+``status_o[s].fill`` is the held sample of stream s. It is zero while the stream is not playing and until its first sample, which the first frame that the stream prepares as playing takes, because the flag is still set, unless that preparation falls inside a packet's writes. ``status_o[s].ratio`` is ``ratio_i[s]``.
 
 Resampler
 ---------

@@ -117,6 +117,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 
 - Buffer fill after a ten-frame change of the network delay at the reset fill gains misses its target: `fill_offset_reset_minus` fails. When the talker's packets cross a frame boundary, every 0.52 s with a talker 40 ppm fast, a `FILL` read can lie more than 2 samples from the target (3.59 samples 2.84 s after the change, after the check time of 2.55 s), and a commit can go without a fill sample within two frames (three commits near 1.28 s). `fill_offset_reset` passes but read `FILL` outside +/-2 samples 2.33 s after the change. The cause in the fill sampling was not found. Each run took about 2.5 hours, they are outside CI, and ran on the RTL before this release's repairs, which change neither the fill loop nor the fill sampling.
 - The fill sampling checks of the loop tests see a new sample only when the held value changes, because no port shows a sample event. A packet over which the ratio lies within 2^-16 / n of one (2.5 ppm for six-frame packets) can give a sample equal to the one before, so such packets are counted apart and not judged. `fill_edge_sweep` and `fill_edge_sweep_96k` keep the ratio off one and judge every packet.
+- The fill sample waits while a packet of its stream is being written, so a source that sends one stream's packets so slowly that their writes cover every preparation defers it for as long, and `FILL` and the records keep the older sample. Until a stream's first sample its records carry a fill of zero. The first measurement of a resampled stream ignores the fill, but a later one before the first sample would give the fill loop an error of `FILL_TARGET`, and the reference's alignment record can carry zero the same way (the servo does not use that field). No test sends such a source.
 - Fill sample at 96 and 192 kHz below the largest channel count: a frame that fits in the free entries of the port FIFO is followed at once by the preparation of the next, so the sample moves by up to 2 samples at 96 kHz (up to 5 channels) and 4 at 192 kHz (up to 2 channels, 2 samples with 3) as a packet's arrival crosses them. At the largest channel count it moves by one sample at each frame. These steps follow from the pacing of the frames by the port FIFO (the unit specification, Scheduler, Fill), and only the largest channel count at 96 kHz is tested (`fill_edge_sweep_96k`).
 - Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 2,769 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,662 against 6,000).
 - Servo lock margin with 1 ms packets: over the half frame of starting errors the unit test's worst lock is 16.0 ms after the first tick, and a fixed-point model gives 17.0 ms when every word takes effect one tick after its measurement. With the 2.3 ms that the reference takes to start playing after the enable, little of the 20 ms target is left. A 100 ppm frequency step after lock peaks at 88 to 100 ns of phase error with 1 ms packets in the same model.
