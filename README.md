@@ -92,19 +92,19 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | worst image, tones 1 to 20 kHz, ratio 1 +/- 200 ppm | -75 dB or below | -99.4 dB (20 kHz tone) | `make test TEST=unit_resampler_images_minus200`, `TEST=unit_resampler_images_plus200` |
 | jitter-buffer port, busy cycles a word-clock period at full load | mean at most 4,224 | mean 3,152, worst period 3,665 | `make test TEST=full_load` |
 | resampler issue cycles a period at full load | at most 6,144, at most 128 a job | mean 3,107, worst 3,454, worst job 128 | `make test TEST=full_load` |
-| standard cells outside the SRAM macros | fewer than 40,000 | 38,869 | `make synth` |
+| standard cells outside the SRAM macros | fewer than 40,000 | 39,035 | `make synth` |
 | multipliers in the Yosys statistics | exactly 2 | 2 | `make synth` |
-| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | 52.3 ps, and 12 ps in the synthesis estimate of the layout | `make synth` |
-| worst setup slack, bit clock at 40,690 ps | 0 ps or more | 2,369 ps, on a Gray write pointer under its crossing bound | `make synth` |
-| paths between the clocks, each under its maximum delay (one core period into the core clock and from the Gray write pointers, one bit period otherwise) | 0 ps or more | 2,013 ps into the core clock, 2,369 ps into the bit clock | `make synth` |
-| layout: unrouted nets, router DRC violations | none | 0 of 48,080 signal nets and 0 | `make pnr` |
-| layout: worst setup slack, core clock, WC and BC | 0 ps or more | 355.2 ps and 882.0 ps | `make pnr` |
-| layout: worst setup slack, bit clock, WC and BC | 0 ps or more | 2,403.7 ps and 2,514.5 ps, on Gray write pointers under their crossing bound | `make pnr` |
-| layout: paths between the clocks under their maximum delays, WC and BC | 0 ps or more | into the bit clock 2,403.7 ps and 2,514.5 ps, into the core clock 2,149.4 ps and 2,392.1 ps | `make pnr` |
-| layout: worst hold slack, core clock and bit clock, WC | 0 ps or more | 37.0 ps and 69.7 ps | `make pnr` |
-| layout: worst hold slack, core clock and bit clock, BC | 0 ps or more | 10.8 ps and 27.2 ps | `make pnr` |
-| layout: cells and area | | 44,926 logic cells (7,131.7 um2) and 11 macros (34,230.9 um2), core area 62,429 um2 | `make pnr` |
-| synthesized and routed netlists equal to the RTL | proved | both equivalent, one whole-block proof each (49 s and 45 s, 32,931 compare points, none open), with the control rule off, so glitches and clock-domain crossings are not checked | `make equiv` |
+| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | -35.5 ps, missed (see the known issues), and 18 ps in the synthesis estimate of the layout | `make synth` |
+| worst setup slack, bit clock at 40,690 ps | 0 ps or more | 2,356 ps, on a Gray write pointer under its crossing bound | `make synth` |
+| paths between the clocks, each under its maximum delay (one core period into the core clock and from the Gray write pointers, one bit period otherwise) | 0 ps or more | 2,176 ps into the core clock, 2,356 ps into the bit clock | `make synth` |
+| layout: unrouted nets, router DRC violations | none | 0 of 49,002 signal nets and 0 | `make pnr` |
+| layout: worst setup slack, core clock, WC and BC | 0 ps or more | 266.0 ps and 703.8 ps | `make pnr` |
+| layout: worst setup slack, bit clock, WC and BC | 0 ps or more | 2,417.3 ps and 2,520.7 ps, on Gray write pointers under their crossing bound | `make pnr` |
+| layout: paths between the clocks under their maximum delays, WC and BC | 0 ps or more | into the bit clock 2,417.3 ps and 2,520.7 ps, into the core clock 2,148.9 ps and 2,395.0 ps | `make pnr` |
+| layout: worst hold slack, core clock and bit clock, WC | 0 ps or more | 37.8 ps and 67.5 ps | `make pnr` |
+| layout: worst hold slack, core clock and bit clock, BC | 0 ps or more | 13.9 ps and 26.4 ps | `make pnr` |
+| layout: cells and area | | 45,833 logic cells (7,218.1 um2) and 11 macros (34,230.9 um2), core area 62,429 um2 | `make pnr` |
+| synthesized and routed netlists equal to the RTL | proved | both equivalent, one whole-block proof each (65 s and 69 s, 32,931 compare points, none open), with the control rule off, so glitches and clock-domain crossings are not checked | `make equiv` |
 | `bringup` on the synthesized and routed netlists | passes | pass on both, 9,614 checks, no failure | `make gate-bringup` |
 | control outputs known after reset from unknown values | every cycle checked | known on both netlists in all 40,000 core and 2,557 bit-clock cycles after reset release | `make gate-reset-x` |
 | formal proofs | every proof passes | 7 of 7 (3 unbounded, 4 bounded, depths in the verification document); the servo and rate estimator proofs leave `FREQ_LIMIT` and `FILL_LIMIT` free | `make formal` |
@@ -119,7 +119,8 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - The fill sampling checks of the loop tests see a new sample only when the held value changes, because no port shows a sample event. A packet over which the ratio lies within 2^-16 / n of one (2.5 ppm for six-frame packets) can give a sample equal to the one before, so such packets are counted apart and not judged. `fill_edge_sweep` and `fill_edge_sweep_96k` keep the ratio off one and judge every packet.
 - The fill sample waits while a packet of its stream is being written, so a source that sends one stream's packets so slowly that their writes cover every preparation defers it for as long, and `FILL` and the records keep the older sample. Until a stream's first sample its records carry a fill of zero. The first measurement of a resampled stream ignores the fill, but a later one before the first sample would give the fill loop an error of `FILL_TARGET`, and the reference's alignment record can carry zero the same way (the servo does not use that field). No test sends such a source.
 - Fill sample at 96 and 192 kHz below the largest channel count: a frame that fits in the free entries of the port FIFO is followed at once by the preparation of the next, so the sample moves by up to 2 samples at 96 kHz (up to 5 channels) and 4 at 192 kHz (up to 2 channels, 2 samples with 3) as a packet's arrival crosses them. At the largest channel count it moves by one sample at each frame. These steps follow from the pacing of the frames by the port FIFO (the unit specification, Scheduler, Fill), and only the largest channel count at 96 kHz is tested (`fill_edge_sweep_96k`).
-- Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 2,769 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,662 against 6,000).
+- Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 2,935 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,779 against 6,000).
+- Synthesis timing: the netlist timed with ideal clocks and wires by fan-out misses the core clock by 35.5 ps (`make synth`), on the resampler's path from its coefficient operand through the multiplier into the product register. Synthesis builds for its own estimate of the layout, which meets the clock by 18 ps, and trades the time that it leaves to spare for area, so the worst path of the netlist moves with unrelated changes. The layout meets the clock with 266.0 ps at WC.
 - Servo lock margin with 1 ms packets: over the half frame of starting errors the unit test's worst lock is 16.0 ms after the first tick, and a fixed-point model gives 17.0 ms when every word takes effect one tick after its measurement. With the 2.3 ms that the reference takes to start playing after the enable, little of the 20 ms target is left. A 100 ppm frequency step after lock peaks at 88 to 100 ns of phase error with 1 ms packets in the same model.
 - Servo hand-over at an unlock: the integrator takes `I + P_old - P_new` only when the output clamp did not act and the sum lies within the limit, and keeps its value otherwise. The word is continuous across the change of gains only while the acquisition proportional gain is not above the tracking one. The servo's `period_i` port is no longer read, since the half-frame test takes the period that the measurement carries.
 - `fill_offset` and `fill_offset_minus` pass with little margin on their `RATIO` check (1.3 ppm for `fill_offset_minus`), because at the check point the fill loop, which is faster than the timestamp loop at the test's gains, still moves the trim. Each simulates about 290 ms and takes about 1,000 s of wall time on one simulation thread, so a test's wall-clock limit is 1,800 s, and under heavy load they can still reach it.
