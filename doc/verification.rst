@@ -295,7 +295,7 @@ The results below come from ``make test TEST=name SEED=1``.
 Long runs
 ---------
 
-``dv/tests/long.tests`` holds runs that take too long for CI, and ``make test TEST_LISTS=dv/tests/long.tests TEST=name`` runs one of them. Each simulates about 3.3 s, which took about 2.5 hours in the simulator on a machine shared with other runs, so a run should set ``TEST_TIMEOUT=0``, which turns the time-out of a test off.
+``dv/tests/long.tests`` holds runs that take too long for CI, and ``make test TEST_LISTS=dv/tests/long.tests TEST=name`` runs one of them. Each simulates about 3.3 s, which takes 2.5 to 4 hours in the simulator on one thread of a machine shared with other runs, so a run should set ``TEST_TIMEOUT=0``, which turns the time-out of a test off.
 
 ``fill_offset_reset`` and ``fill_offset_reset_minus`` are ``fill_offset`` and ``fill_offset_minus`` at the reset ``FILL_SHIFTS`` (``KP_SHIFT`` 0, ``KI_SHIFT`` -2) and ``FILL_LIMIT`` (2.56 ms), which the test reads back before it waits. Their check times come from the fill loop. At these gains the loop is of first order with a time constant tau of ``frame_ns * 2^FILL_KI_SHIFT`` updates (5,208), 651 ms at 48 kHz with one measurement per 125 us packet. Ten samples of fill error move theta by 40 ns an update at first, which the timestamp loop follows at 320 ppm, so the ratio stays inside its clamp and the loop stays linear. The timestamp loop settles in 32 ms and is of type II, so it adds almost no lag. A fill error e0 then decays as ``e0 * exp(-t / tau)``.
 
@@ -321,17 +321,7 @@ Long runs
 
 The sampled fill adds its own disturbance. It is taken at a frame boundary, so it lies up to one sample under the fill just after the packet landed and steps by one sample each time the talker's packets cross a frame (see ``fill_arrival``), every 0.52 s with a talker 40 ppm fast. A first-order loop answers this sawtooth with a steady swing of ``FILL`` from about 0.57 samples above the target to 0.43 below it, inside the +/-2 samples. Over 10 ms from the check time every ``FILL`` read must lie within +/-2 samples of the target, and so must every read after it, one each 100 us. Over 10 ms from the steady value ``FILL`` must lie within +/-2 samples, ``RATIO`` must be at the talker's rate within 8 ppm plus the fill trim's slope and never at its clamp, the fill sampling checks of ``fill_offset`` must pass, no sample may be skipped or repeated over the whole run and no stream may set an event. The test notes ``FILL`` and ``RATIO`` every 100 ms against the first-order decay, lists every read outside +/-2 samples from the check time on with the held sample that replaced it, and reports the last read outside +/-2 samples against tau ln(e0 / 2) and the worst distance from the target in both windows.
 
-The two runs on seed 1, made on the RTL before this release's repairs, which change neither the fill loop nor the fill sampling, gave these results.
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - result
-   * - ``fill_offset_reset``
-     - passes. ``FILL`` starts 9.99 samples over the target, follows the first-order decay within about 0.6 samples in its notes every 100 ms, lies within 0.21 samples of the target over 10 ms from 2.55 s and within 0.25 over 10 ms from 3.26 s, with ``RATIO`` at 32.2 ppm against the talker's 40.0 ppm. Single reads lie outside +/-2 samples until 2.33 s after the change, against 1.05 s for the decay, and none after the check time
-   * - ``fill_offset_reset_minus``
-     - fails. ``FILL`` starts 10.00 samples under the target and lies within 0.20 samples over 10 ms from 2.55 s and within 0.38 over 10 ms from 3.26 s, but one read 2.84 s after the change lies 3.59 samples from the target, and the fill sampling check finds no fill sample within two frames of three commits near 1.28 s. Both times fall where the talker's packets cross a frame boundary. It is listed in ``dv/tests/known_failures.txt``. The run was made before the new-sample check left out the packets after which the sample can repeat its value, and it has not been repeated since
+The runs on this release's RTL had not finished when it was made, so no result is given here.
 
 Formal proofs
 -------------

@@ -15,6 +15,14 @@ localparam real EdgeFillSpread = 0.05;
 localparam int unsigned EdgeSampleGroups = 2;
 localparam longint EdgeRatioMin = 64'd16_384;
 
+// word-clock edge times, recorded while a sweep runs
+realtime edge_wclk_times[$];
+bit edge_wclk_record = 1'b0;
+
+always @(posedge wclk) begin
+  if (edge_wclk_record) edge_wclk_times.push_back($realtime);
+end
+
 // A resampled stream of 6-frame packets, with as many channels as its rate allows (16 at 48 kHz,
 // 8 at 96 kHz), whose timestamps stay on their nominal grid. The arrival of the packets is swept
 // over one word-clock period, from 300 ns before an edge in steps of 25 ns and on from 100 ns after
@@ -43,7 +51,6 @@ task automatic test_fill_edge_sweep(string what, bmcr_rate_e rate);
   logic [31:0] value;
   realtime sent_at[];
   realtime edge_at[];
-  realtime wclk_edges[$];
   realtime window_end;
   realtime first_move;
   realtime last_move;
@@ -105,14 +112,10 @@ task automatic test_fill_edge_sweep(string what, bmcr_rate_e rate);
   ratio_low = 64'h7fff_ffff_ffff_ffff;
 
   // edge times for the whole run
-  fork
-    forever begin
-      @(posedge wclk);
-      wclk_edges.push_back($realtime);
-    end
-  join_none
-  wait (wclk_edges.size() >= 2);
-  first_edge = wclk_edges.size() - 1;
+  edge_wclk_times.delete();
+  edge_wclk_record = 1'b1;
+  wait (edge_wclk_times.size() >= 2);
+  first_edge = edge_wclk_times.size() - 1;
   period_ns  = bclk_period_ns() * real'(BitsPerPeriod);
 
   // each packet timed from the edge before its own, half a period late while settling
@@ -123,8 +126,8 @@ task automatic test_fill_edge_sweep(string what, bmcr_rate_e rate);
     else
       offset_ns = EdgeFineFromNs + EdgeFineStepNs * real'(EdgeFineSteps) +
           EdgeCoarseStepNs * real'(packet - settle - EdgeFineSteps);
-    wait (wclk_edges.size() > first_edge + packet * edges_per_packet);
-    send_at = wclk_edges[first_edge+packet*edges_per_packet] +
+    wait (edge_wclk_times.size() > first_edge + packet * edges_per_packet);
+    send_at = edge_wclk_times[first_edge+packet*edges_per_packet] +
         (period_ns + offset_ns) * SimPerLocalNs;
     if (send_at > $realtime) #(send_at - $realtime);
 
@@ -151,7 +154,7 @@ task automatic test_fill_edge_sweep(string what, bmcr_rate_e rate);
   apb_read(stream_reg(EdgeStream, RegFill), fill_read[packets-1]);
   window_end = $realtime;
   for (packet = 0; packet < packets; packet++)
-    edge_at[packet] = wclk_edges[first_edge+1+packet*edges_per_packet];
+    edge_at[packet] = edge_wclk_times[first_edge+1+packet*edges_per_packet];
 
   errors_expect_state(EdgeStream, StPlaying, "after the sweep");
   expect_events(EdgeStream, '0, 32'd1 << EvUnderrun, "after the sweep");
@@ -168,7 +171,7 @@ task automatic test_fill_edge_sweep(string what, bmcr_rate_e rate);
       whole[settle-1] = bmcr_loops_mon_pkg::held_fills[EdgeStream][i].value;
 
   // one sample per packet, after its last commit move
-  period_sim = wclk_edges[wclk_edges.size()-1] - wclk_edges[wclk_edges.size()-2];
+  period_sim = edge_wclk_times[edge_wclk_times.size()-1] - edge_wclk_times[edge_wclk_times.size()-2];
   max_delay = -1.0e9;
   min_delay = 1.0e9;
   late_packets = 0;
@@ -334,6 +337,7 @@ task automatic test_fill_edge_sweep(string what, bmcr_rate_e rate);
           )) / 65536.0
           ));
   end
+  edge_wclk_record = 1'b0;
   note($sformatf("%s: %0d measurements compared with the held samples", what, records));
   check(records >= EdgeSweepSteps - 3, $sformatf(
         "%s: only %0d measurements during the sweep", what, records));
