@@ -255,7 +255,7 @@ The top-level loop tests give these results with seed 1, each measured by ``make
    * - ``fill_settle``
      - ``FILL`` 47.79 to 47.84 and 48.16 to 48.21 for a target of 48, no slip, with the held fill sample
    * - ``fill_offset``
-     - ``FILL`` 9.95 samples over the target after the delay change. ``RATIO`` is at its clamp for 144.5 ms in all and leaves it 189.4 ms after the change (bound 217.0 ms), and 80 ms later ``FILL`` reads 0.06 to 0.11 samples over the target, with ``RATIO`` at 111.3 ppm against the talker's 40.0 ppm, inside the tolerance of 88.3 ppm that the fill trim's slope gives. All 523 ``FILL`` reads show the held sample, all 2,246 records carry one, and all 2,244 packets are followed by a new sample
+     - ``FILL`` 9.95 samples over the target after the delay change. ``RATIO`` is at its clamp for 144.5 ms in all and leaves it 189.4 ms after the change (bound 217.0 ms), and 80 ms later ``FILL`` reads 0.05 to 0.11 samples over the target, with ``RATIO`` at 110.7 ppm against the talker's 40.0 ppm, inside the tolerance of 87.2 ppm that the fill trim's slope gives. All 523 ``FILL`` reads show the held sample, all 2,246 records carry one, and all 2,244 packets are followed by a new sample
    * - ``fill_offset_minus``
      - ``FILL`` 9.97 samples under the target after the delay change. ``RATIO`` is at its clamp for 140.9 ms and leaves it 187.7 ms after the change (bound 200.3 ms), and 80 ms later ``FILL`` reads 0.02 to 0.06 samples over the target, with ``RATIO`` at 85.6 ppm against 40.0 ppm and a tolerance of 46.9 ppm
    * - ``fill_offset_cross``

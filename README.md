@@ -70,7 +70,7 @@ This is release 1.0 of Beatrice-MCR. It has every feature of its requirements, i
 | `make gate-bringup` | after `make pnr`: the `bringup` test on the synthesized and the routed netlist with the cell models | no |
 | `make gate-reset-x` | after `make pnr`: each netlist started from unknown values, through reset, checking that every control output is known | no |
 
-`.ci/run` runs the targets marked for CI. On a clean clone on 8 cores with no other work running it took 29 minutes: lint 3 s, elab under a second, test 1,049 s, formal 163 s, the Verilator build with its five tests 138 s, and mutants 367 s. The test step is set by `fill_offset` and `fill_offset_minus`, which simulate about 290 ms each, and the mutants step by the proof of m45. Each test of the simulator runs on one thread, one test a core. The resampler precision checks need NumPy and SciPy, which the CI script installs from PyPI. The team's synthesis, layout, simulation and equivalence tools, their versions and the step each one runs are listed in `tools/README.rst`.
+`.ci/run` runs the targets marked for CI. On a clean clone on 8 cores it took 45 minutes, with a coverage run sharing the machine from the end of the test step on: lint 5 s, elab under a second, test 1,496 s, formal 179 s, the Verilator build with its five tests 202 s, and mutants 713 s. The test step is set by `fill_offset`, `fill_offset_minus` and `fill_offset_cross`, which simulate 260 to 290 ms each, and the mutants step by the proof of m45. Each test of the simulator runs on one thread, one test a core. The resampler precision checks need NumPy and SciPy, which the CI script installs from PyPI. The team's synthesis, layout, simulation and equivalence tools, their versions and the step each one runs are listed in `tools/README.rst`.
 
 The block is laid out whole, from `syn/config.mk` and `syn/bmcr.sdc`, because synthesis gives fewer than 40,000 standard cells.
 
@@ -86,7 +86,7 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | change of reference between talkers 200 ppm apart | lock only after a full good run on the new reference, then within +/-100 ns | lock 26 ticks after the change (3.2 ms after the commit), worst 3.9 ns after lock | `make test TEST=ref_switch_200ppm` |
 | lock dropped at a change of reference | within two word-clock periods and one servo tick of the commit | `SERVO_LOCK` 0 and `SERVO_LOCK_CHANGE` set at the first poll, 1 us after the `COMMIT` write, for a new reference at 48 kHz, at 96 kHz and disabled | `make test TEST=ref_change_lock_drop` |
 | buffer fill, talkers at +100 and -100 ppm, reset fill gains and limit, from equilibrium | within +/-2 samples of target, no slips | 47.79 to 47.84 and 48.16 to 48.21 samples for a target of 48, no slip | `make test TEST=fill_settle` |
-| buffer fill after the network delay moves by ten frames, talker 40 ppm fast, `FILL_SHIFTS` `KP_SHIFT` -4 and `KI_SHIFT` -7 and `FILL_LIMIT` 0x7FFF_FFFF (16 and 32 times the reset gains) | within +/-2 samples of target, no slips | 0.06 to 0.11 and 0.02 to 0.06 samples from the target of 64 over the last 10 ms, no slip; the ratio leaves its clamp 189.4 and 187.7 ms after the change, against bounds of 217.0 and 200.3 ms from the ratio clamp | `make test TEST=fill_offset`, `TEST=fill_offset_minus` |
+| buffer fill after the network delay moves by ten frames, talker 40 ppm fast, `FILL_SHIFTS` `KP_SHIFT` -4 and `KI_SHIFT` -7 and `FILL_LIMIT` 0x7FFF_FFFF (16 and 32 times the reset gains) | within +/-2 samples of target, no slips | 0.05 to 0.11 and 0.02 to 0.06 samples from the target of 64 over the last 10 ms, no slip; the ratio leaves its clamp 189.4 and 187.7 ms after the change, against bounds of 217.0 and 200.3 ms from the ratio clamp | `make test TEST=fill_offset`, `TEST=fill_offset_minus` |
 | buffer fill after the network delay moves by ten frames, talker 40 ppm fast, reset `FILL_SHIFTS` and `FILL_LIMIT` | within +/-2 samples of target, no slips, from ln(50) fill time constants (2.55 s) after the change | not measured on this release (see the known issues) | `make test TEST_LISTS=dv/tests/long.tests TEST=fill_offset_reset`, `TEST=fill_offset_reset_minus` |
 | THD+N, 997 Hz at -1 dBFS, ratio 1 +/- 200 ppm | -100 dB or better | -118.4 dB | `make test TEST=unit_resampler_thd_minus200`, `TEST=unit_resampler_thd_plus200` |
 | worst image, tones 1 to 20 kHz, ratio 1 +/- 200 ppm | -75 dB or below | -99.4 dB (20 kHz tone) | `make test TEST=unit_resampler_images_minus200`, `TEST=unit_resampler_images_plus200` |
