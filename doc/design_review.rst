@@ -293,3 +293,43 @@ The period rule of the codec ports, the clock gates of the ports and the registe
      - minor
      - The interface now gives the measured period.
      - none needed
+
+Review of the whole-packet fill sample
+--------------------------------------
+
+The writing flag of the ingress and its use by the scheduler (unit specification, sections Ingress and Scheduler, Fill) were reviewed by reading the RTL against the requirements. The review found no way for a sample to be taken from a packet that is only part written, including starts, resynchronizations, gaps, overrun cuts, malformed and dropped packets, back-to-back packets and a stalled beat FIFO.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - W1
+     - A stream started at a group boundary took ``x = commit_index - fill_target`` from a commit index part way through a packet, so its fill began above the target by the frames still to come, for the fill loop to remove.
+     - major
+     - A stream starts only at a group boundary at which no packet of it is being written.
+     - ``fill_edge_sweep``, ``fill_offset_cross``, ``ref_switch``, ``ref_switch_ramp``
+   * - W2
+     - The flag could fall in the middle of a packet if the beat FIFO ran empty, and no check would see it, because the fill tests send beats without gaps.
+     - major
+     - No change needed: the flag holds while the packet has beats to come. Assertion ``a_writing_held`` and the ingress proof's property that no write follows the fall of the flag now check it.
+     - ``a_writing_held``, ``make formal`` (ingress, bounded)
+   * - W3
+     - The retry term at the grant of a preparation could never be true, since a preparation ends before the next one is granted.
+     - minor
+     - Removed, and asserted as ``a_prep_done_apart``.
+     - ``a_prep_done_apart``
+   * - W4
+     - A source whose writes of one stream cover every preparation defers the sample without bound, and records made before a stream's first sample carry a fill of zero.
+     - minor
+     - Not changed. The bound and the first sample are stated in the unit specification and the case is listed in the known issues.
+     - none
+   * - W5
+     - ``a_commit_read_once`` and ``a_fill_whole_packet`` restate the capture of the flag, so they fail only if that capture is changed.
+     - minor
+     - Kept. ``fill_edge_sweep`` checks from the ports that each packet gives one whole sample after its last commit move.
+     - ``fill_edge_sweep``, ``fill_edge_sweep_96k``
