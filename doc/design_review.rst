@@ -312,7 +312,7 @@ The writing flag of the ingress and its use by the scheduler (unit specification
      - A stream started at a group boundary took ``x = commit_index - fill_target`` from a commit index part way through a packet, so its fill began above the target by the frames still to come, for the fill loop to remove.
      - major
      - A stream starts only at a group boundary at which no packet of it is being written.
-     - ``fill_edge_sweep``, ``fill_offset_cross``, ``ref_switch``, ``ref_switch_ramp``
+     - no test starts a stream inside a packet's writes on purpose; the whole suite passes with the change
    * - W2
      - The flag could fall in the middle of a packet if the beat FIFO ran empty, and no check would see it, because the fill tests send beats without gaps.
      - major
