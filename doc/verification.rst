@@ -513,7 +513,7 @@ The cover points are concurrent ``cover property`` statements in ``bmcr_tb_cover
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``make coverage`` with seed 1 on the RTL of this release, with ``COV_JOBS=5`` under ``nice`` on a machine that ran other simulations beside it on 8 cores. The run took 3,320 s of wall time and 13,693 CPU seconds, 534 s of the wall time the build of the seven testbenches. It merges the 136 tests that passed. No line is excluded.
+The figures below come from one run of ``make coverage`` with seed 1 on the RTL before the fill was sampled only after whole packets, which differs from this release in the ingress's writing flag and the scheduler's use of it, with ``COV_JOBS=5`` under ``nice`` on a machine that ran other simulations beside it on 8 cores. The run took 3,320 s of wall time and 13,693 CPU seconds, 534 s of the wall time the build of the seven testbenches. It merges the 136 tests that passed. No line is excluded.
 
 .. list-table::
    :header-rows: 1
