@@ -1249,6 +1249,8 @@ module bmcr_tb;
   `include "dv/tests/bmcr_tests_edge.svh"
   `include "dv/tests/bmcr_tests_repairs.svh"
   `include "dv/tests/bmcr_tests_crossing.svh"
+  `include "dv/tests/bmcr_tests_paced.svh"
+  `include "dv/tests/bmcr_tests_bclk_ref.svh"
 
   task automatic run_test(string name);
     bit found;
@@ -1274,6 +1276,8 @@ module bmcr_tb;
     if (!found) fork tests_edge_run(name, found); join
     if (!found) fork tests_repairs_run(name, found); join
     if (!found) fork tests_crossing_run(name, found); join
+    if (!found) fork tests_paced_run(name, found); join
+    if (!found) fork tests_bclk_ref_run(name, found); join
     if (!found) $fatal(1, "unknown test %s", name);
   endtask
 
