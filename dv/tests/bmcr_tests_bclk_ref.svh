@@ -390,6 +390,11 @@ task automatic bclk_ref_resume(int unsigned reference, int unsigned resampled, r
   check(status[5:4] == 2'(reference) && status[RepairsStatusLock], $sformatf(
         "%s: STATUS 0x%02h at the end, expected REF_ACTIVE %0d and SERVO_LOCK", what, status[7:0],
         reference));
+  foreach (bmcr_loops_mon_pkg::servo_ref_changes[i]) begin
+    if (bmcr_loops_mon_pkg::servo_ref_changes[i] >= issued)
+      note($sformatf("%s: ref_change at the servo %0.1f us after the first COMMIT write", what,
+                     timing_us_between(issued, bmcr_loops_mon_pkg::servo_ref_changes[i])));
+  end
   check(bclk_ref_changes_since(issued) == changes, $sformatf(
         "%s: %0d ref_change pulses at the servo from the first COMMIT write to the end, expected %0d",
         what, bclk_ref_changes_since(issued), changes));
