@@ -421,7 +421,7 @@ Stream s has its registers at 0x100 + 0x40 s.
      - W1C
      - [0] ``LATE``, [1] ``MISSING``, [2] ``DISCONT``, [3] ``MALFORMED``, [4] ``OVERRUN``, [5] ``UNDERRUN``, [6] ``PORT_UNDERRUN``, [7] ``GROUP_MISSED``, [8] ``LOCK_CHANGE``, [9] ``COMMIT_ERROR``
 
-Reads of a shadow register return the shadow. The counters are 32 bits, stop at their maximum, and are cleared by a write of any value, whatever its ``pstrb``, which completes without ``pslverr``. A counter shows an event at most 24 cycles after the event. ``FILL`` is the stream's fill, the commit index minus the read position (the read index of the reference, the fractional read position of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in the first frame that the stream prepares after its commit index has moved and while no packet of the stream is being written, so it shows the fill just after the latest whole packet was committed, and it holds that sample until the next one. The rate estimator's fill loop takes the same held sample with each measurement. ``FILL`` reads zero while the stream is not playing and until the stream has taken its first sample, normally in its first prepared frame. ``RATIO``, ``PHASE_ERROR`` and ``LOCK`` read zero while the stream is not resampled.
+Reads of a shadow register return the shadow. The counters are 32 bits, stop at their maximum, and are cleared by a write of any value, whatever its ``pstrb``, which completes without ``pslverr``. A counter shows an event at most 24 cycles after the event. ``FILL`` is the stream's fill, the commit index after its latest whole packet minus the read position (the read index of the reference, the fractional read position of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in the first frame that the stream prepares after a packet's writes have moved the commit index, so it shows the fill just after the latest whole packet was committed, whatever the pace of the packet's beats, and it holds that sample until the next one. The rate estimator's fill loop takes the same held sample with each measurement. ``FILL`` reads zero while the stream is not playing and until the stream has taken its first sample, normally in its first prepared frame. ``RATIO``, ``PHASE_ERROR`` and ``LOCK`` read zero while the stream is not resampled.
 
 Commit
 ~~~~~~
@@ -452,7 +452,7 @@ The enable commit checks streams 0 to 3 in order, each against the streams accep
 
 Streams are checked one at a time, and each turn takes 12 cycles. A stream's turn takes a copy of its shadow, and both the check and the copy into the active configuration use it. When no check runs, the first turn starts in the cycle after the access phase of the commit write. While streams wait, each turn starts 12 cycles after the one before, and the lowest-numbered waiting stream goes next. A shadow write whose access phase ends before the cycle in which its stream's turn starts is used by that turn, and a later one waits for the next commit. So with the access phase of the commit write in cycle 0 and no earlier check running, the k-th stream checked (k from 0 to 3) uses the shadow writes whose access phase is in cycle 12 k or earlier. ``STATUS.COMMIT_BUSY`` is high from the cycle after the commit write until the last turn has ended and its restart has gone out, at most 80 cycles.
 
-A committed stream restarts. Its ingress state takes the new configuration at the next packet boundary and its playout at its next group boundary. An accepted stream then waits for data.
+A committed stream restarts. Its ingress state takes the new configuration at the next packet boundary and its playout at its next group boundary. An accepted stream then waits for data, and it starts at the first group boundary after the ingress has written a whole packet of it, whatever the pace of that packet's beats.
 
 Coefficient table
 ~~~~~~~~~~~~~~~~~

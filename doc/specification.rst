@@ -230,6 +230,8 @@ Sample b of a packet has channel ``b mod C``. The write address starts at ``base
 
 ``pub_o[s].writing`` is high while a packet of stream s is being written. It rises in the cycle in which the packet's first jitter-buffer write (zero-fill or sample) is presented, or for a start or resynchronization in the cycle in which the commit index shows the packet's first index. It falls in the cycle after the last write of the packet is granted, which is the cycle in which the commit index shows its last move for the packet, so the commit index never moves again for a packet once the flag is low. An incomplete last frame of a malformed packet is written and holds the flag for its own writes. After an overrun cut the flag falls once the writes before the cut are granted. A dropped packet never raises it, and it is low through reset and a restart. The ingress writes one packet at a time, so one flag and the packet's stream number make up the four outputs.
 
+``pub_o[s].whole_index`` is the commit index after the stream's latest whole packet. It equals the commit index while ``writing`` is low, and while it is high it holds the commit index that the stream had when the packet was decided, which for a start or resynchronization is the packet's first index. It therefore moves only when ``writing`` falls, to the commit index that the packet leaves, or to the first index of a start, and never with the pace at which the source sends a packet's beats. ``pub_o[s].whole_valid`` is high while the stream is active and is not writing the packet of its start or resynchronization, so it rises once the stream holds a whole packet.
+
 A start or resynchronization sets the commit index and first valid index to the packet's first index and the commit slot to zero, clears the gap record, discards that stream's queued timestamps and pulses ``resync_o``. The first valid index then follows the commit index so that ``commit_index - first_valid`` never exceeds D. This keeps every index comparison of the playout within 2^31.
 
 A gap writes zero to indices e to ``first_index`` - 1 of every channel with ``fill`` set, before the packet's own samples, and records ``gap_start = e`` and ``gap_end = first_index`` in ``pub_o``. The commit index moves over the gap frame by frame.
@@ -418,7 +420,7 @@ Each stream is in one of the states of ``bmcr_stream_state_e``:
      - nothing, the port is disabled
    * - waiting
      - enabled, restart, ``resync_i``, or a reset of its port's bit-clock side
-     - zero groups until ``pub_i[s].active``
+     - zero groups until ``pub_i[s].whole_valid``
    * - aligning
      - the reference stream has data
      - zero groups until a frame meets the alignment rule
@@ -433,7 +435,7 @@ The playout takes a stream's partition (base and D) when the stream is enabled a
 
 The reference stream is ``global_ctl_i.ref_select``. Its read index i advances by one per frame. Sample i of channel c is read from the ring when ``first_valid <= i < commit_index``. It is zero without a flag below the first valid index, and zero with ``UNDERRUN`` at or above the commit index.
 
-A resampled stream has a read position x with 32 fraction bits. It starts when ``pub_i[s].active`` is high and ``pub_i[s].writing`` low at a group boundary, at ``x = commit_index - fill_target`` with a zero fraction, so that the start never takes a commit index part way through a packet. It advances by ``ratio_i[s]`` once per frame after that frame's jobs are issued. The job of channel c has ``start_slot`` at the slot of floor(x) - 31, ``ring_base = base + c * D``, and taps k from ``first_tap`` to ``end_tap - 1`` valid, where tap k reads index floor(x) - 31 + k. A tap below the first valid index is zero without a flag, and a tap at or above the commit index is zero with ``UNDERRUN``.
+A resampled stream has a read position x with 32 fraction bits. It starts at the first group boundary at which ``pub_i[s].whole_valid`` is high, at ``x = whole_index - fill_target`` with a zero fraction, so that the start never takes a commit index part way through a packet and never waits for a boundary outside a packet's writes. It advances by ``ratio_i[s]`` once per frame after that frame's jobs are issued. The job of channel c has ``start_slot`` at the slot of floor(x) - 31, ``ring_base = base + c * D``, and taps k from ``first_tap`` to ``end_tap - 1`` valid, where tap k reads index floor(x) - 31 + k. A tap below the first valid index is zero without a flag, and a tap at or above the commit index is zero with ``UNDERRUN``.
 
 The tail is the read index (reference) or floor(x) (resampled) minus 31, taken after the advance for the last produced frame. The horizon is i for the reference and floor(x) + 32 for a resampled stream, at the same point. ``play_o[s].valid`` is high while the stream is playing.
 
@@ -460,7 +462,7 @@ Realignment and change of reference
 
 ``realign_i`` ramps the reference down over 24 frames and then puts it back into aligning, where the rules above apply to the queue heads that follow. A resynchronization of the reference by the ingress does the same without the ramp, since the ring no longer holds the old audio.
 
-A new ``ref_select`` takes effect at the next group boundary of the two streams concerned. ``ref_change_o`` pulses once for each change, at the first group boundary of the new reference after the commit, whatever its playout state. A stream with no group in progress, such as a disabled or waiting one, is at a boundary. The servo therefore drops its lock before the new reference has ramped down and aligned, and the stream does not pulse again when it switches to bypass. The old reference becomes a resampled stream. If at least 32 samples plus ``PACKET_FRAMES`` lie between its read index and its commit index, it goes on in place at ``x = i`` with a zero fraction and no break. Otherwise it ramps down over 24 frames, restarts at ``x = commit_index - fill_target`` and ramps up. The new reference ramps down over 24 frames if it was playing, switches to bypass and aligns.
+A new ``ref_select`` takes effect at the next group boundary of the two streams concerned. ``ref_change_o`` pulses once for each change, at the first group boundary of the new reference after the commit, whatever its playout state. A stream with no group in progress, such as a disabled or waiting one, is at a boundary. The servo therefore drops its lock before the new reference has ramped down and aligned, and the stream does not pulse again when it switches to bypass. The old reference becomes a resampled stream. If at least 32 samples plus ``PACKET_FRAMES`` lie between its read index and its commit index, it goes on in place at ``x = i`` with a zero fraction and no break. Otherwise it ramps down over 24 frames, restarts at ``x = whole_index - fill_target`` and ramps up. The new reference ramps down over 24 frames if it was playing, switches to bypass and aligns.
 
 Measurement records
 ~~~~~~~~~~~~~~~~~~~
@@ -485,13 +487,13 @@ A report gives a measurement, and an aligning frame a verdict, only if a word-cl
 Fill
 ~~~~
 
-The fill of a stream is ``commit_index * 2^16 - floor(n * 2^16)`` for the read position n (i of the reference, x of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in the first frame that is prepared after the stream's commit index has moved and that reads no packet part way, from the commit index as the frame is prepared and the read position of that frame before its advance, and the sample is held until the next one. Because the read position moves only between frames, the sample is the fill just after the commit, resolved to the fraction of x, and a change of theta moves it continuously. It does not depend on the frame in which a measurement falls.
+The fill of a stream is ``whole_index * 2^16 - floor(n * 2^16)`` for the read position n (i of the reference, x of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in the first frame that is prepared after the stream's whole index has moved, from the whole index as the frame is prepared and the read position of that frame before its advance, and the sample is held until the next one. Because the read position moves only between frames, the sample is the fill just after the latest whole packet was committed, resolved to the fraction of x, and a change of theta moves it continuously. It does not depend on the frame in which a measurement falls, nor on the pace of the packet's beats.
 
-Each stream has a flag that is set whenever its commit index moves and while it is not playing. A frame prepared with the flag set clears it at the grant of its preparation, which reads the whole commit index and ``pub_i[s].writing`` in the next cycle. The frame takes the sample only if ``writing`` was low in that cycle. The commit index moves over a packet one frame at a time within the few hundred core cycles that its writes take, so a preparation can fall inside a packet's writes. Such a preparation takes no sample and sets the flag again, and a later frame samples. A commit move up to the grant is in the sample, and a later one sets the flag again. Every sample, and so ``FILL`` and every record, therefore holds the fill just after the latest whole packet was committed. A sample is taken within one group after the packet's last commit move, given the stream is prepared every group and no later packet of the stream has begun its writes by then. A source that sends one stream's packets so slowly that their writes cover every preparation defers the sample for as long.
+Each stream has a flag that is set whenever its whole index moves and while it is not playing. The scheduler sees the move from the commit index and the writing flag: a commit step seen while ``pub_i[s].writing`` is low, or a step seen while it was high followed by its fall. A frame prepared with the flag set clears it at the grant of its preparation, which reads the whole index in the next cycle, and takes the sample. A move up to the grant is in the sample, and a later one sets the flag again. The commit index moves over a packet one frame at a time, so a preparation can fall inside a packet's writes, and it then reads the whole index of the packet before. A sample is taken within one group after a packet's writes end, given the stream is prepared every group. If the writes of the next packet begin before that preparation, as with a source that paces its beats over nearly the whole packet interval, the sample is still the one of the latest whole packet, taken later by the time until the preparation, so it can lie up to one advance of the read position (one group) below the fill just after the commit.
 
 The first frame of a group is prepared once the group's report has come, and each later frame once the frame before has been issued and all its entries have reached the port FIFO. The port FIFO paces them, because an entry is issued only when the FIFO has room for it. In steady play the FIFO of 16 entries still holds the C x F entries of the starting group at the report, so frame f of the new group is issued in full only after the port has sent C x (F + f + 1) - 16 of them. At the largest channel count (16 x 48 kHz / R) the frames of a group are therefore prepared about one frame period apart. The sample then resolves the arrival of a packet to a frame, and moves by one advance of the read position (one sample within 1,000 ppm) as the arrival crosses a preparation. With fewer channels, each frame that fits in the free entries is followed at once by the preparation of the next, within the time that its entries take to reach the FIFO, so the sample moves by one sample at each of these preparations within that short span. At 96 kHz it moves by two samples with up to five channels, and at 192 kHz by four samples with up to two channels and by two samples with three.
 
-A measurement record takes the held sample as its frame records, after the frame's own sample if it takes one. A record made at an alignment comes before its frame is prepared, and takes the sample of that frame, or zero if that preparation fell inside a packet's writes. The record carries the sample to ``ref_meas_o.fill`` or ``rate_meas_o.fill``, and the rate estimator's fill loop uses ``rate_meas_o.fill``. A record made in a frame whose preparation fell inside a packet's writes carries the sample held from before that packet.
+A measurement record takes the held sample as its frame records, after the frame's own sample if it takes one. A record made at an alignment comes before its frame is prepared, and takes the sample of that frame. The record carries the sample to ``ref_meas_o.fill`` or ``rate_meas_o.fill``, and the rate estimator's fill loop uses ``rate_meas_o.fill``. A record made in a frame whose preparation fell inside a packet's writes carries the sample held from before that packet.
 
 ``status_o[s].fill`` is the held sample of stream s. It is zero while the stream is not playing and until its first sample, which the first frame that the stream prepares as playing takes, because the flag is still set, unless that preparation falls inside a packet's writes. ``status_o[s].ratio`` is ``ratio_i[s]``.
 
@@ -675,7 +677,7 @@ So a sample that leaves late raises the ratio and the stream reads faster, and a
 
 The fill loop holds the ring at its target by giving up the presentation-time alignment of the stream. Its trim moves the time at which each index leaves by up to ``FILL_LIMIT``, at most 8.39 ms and 2.56 ms at reset (123 samples at 48 kHz). A change of the network delay within that range is taken out of the fill, and the stream's samples then leave early or late against their presentation times by the change. Beyond it, theta stays at the limit and the fill keeps the rest. The trim acts through the timestamp loop, so the ratio clamp bounds the speed of the correction. A fill error of N samples needs at least ``N / (1,000 ppm - d)`` frames, where d is the talker's offset against the word clock in the direction of the correction. Ten samples at 48 kHz with a talker 40 ppm fast take at least 217 ms, whatever the fill gains. W is held while the ratio is clamped in its direction, because T would otherwise wind up over the slew and overshoot the target by as much again.
 
-The fill loop therefore sees one definition of fill, the one of section Scheduler, Fill: the commit index minus the read position in samples with 16 fraction bits, signed 32 bits, sampled in the first frame prepared after the commit index moved while no packet of the stream is being written, and held, so it is the fill just after the latest whole packet was committed. The record takes the held sample and carries it as ``bmcr_meas_t.fill``. The stream's ``FILL`` register shows the held sample, which can be newer than the one of the last measurement. Over a packet interval the fill falls by ``PACKET_FRAMES`` from that value, so a ring held at ``FILL_TARGET`` holds ``FILL_TARGET - PACKET_FRAMES`` samples just before a packet lands.
+The fill loop therefore sees one definition of fill, the one of section Scheduler, Fill: the whole index minus the read position in samples with 16 fraction bits, signed 32 bits, sampled in the first frame prepared after the whole index moved, and held, so it is the fill just after the latest whole packet was committed. The record takes the held sample and carries it as ``bmcr_meas_t.fill``. The stream's ``FILL`` register shows the held sample, which can be newer than the one of the last measurement. Over a packet interval the fill falls by ``PACKET_FRAMES`` from that value, so a ring held at ``FILL_TARGET`` holds ``FILL_TARGET - PACKET_FRAMES`` samples just before a packet lands.
 
 The loop state of each stream is written through clock gates (``bmcr_clock_gate``, section Wrappers) instead of a hold multiplexer per bit, one gate for each group that is written in the same cycle: the low and the high part of O, T, theta, R, and the commit group (ratio offset, saturation flags, counts, lock and ``phase_error_o``). The gates of R and of the commit group are also open while the stream is not resampled, which clears them. The enables are formed from flops and settle within half a cycle. The first flag, the deferred step and ``lock_change_o`` keep their multiplexers.
 

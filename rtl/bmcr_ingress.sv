@@ -166,6 +166,8 @@ module bmcr_ingress
   logic room_two_q;
   logic advanced_q;
   logic writing_q;
+  logic first_packet_q;
+  logic [IndexW-1:0] whole_base_q;
   logic writes_done;
   logic grant;
   logic slot_free;
@@ -604,6 +606,24 @@ module bmcr_ingress
     end
   end
 
+  // commit index after the latest whole packet, which is the one at the packet's decision. the
+  // packet of a start or resynchronization brings the first whole packet of the stream
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_packet_q <= 1'b0;
+      whole_base_q   <= '0;
+    end else begin
+      if (anchor) begin
+        first_packet_q <= 1'b1;
+      end else if (writes_done) begin
+        first_packet_q <= 1'b0;
+      end
+      if (deciding) begin
+        whole_base_q <= anchor ? header_q.first_index : commit_view_q;
+      end
+    end
+  end
+
   assign jb_wr_valid_o = wr_valid_q;
   assign jb_wr_o = wr_q;
 
@@ -724,7 +744,9 @@ module bmcr_ingress
             gap_valid: stream_state_q[s].gap_valid,
             gap_start: stream_state_q[s].gap_start,
             gap_end: stream_state_q[s].gap_end,
-            writing: writing_q && here
+            writing: writing_q && here,
+            whole_valid: stream_state_q[s].active && !(first_packet_q && here),
+            whole_index: (writing_q && here) ? whole_base_q : stream_state_q[s].commit_index
         };
     assign evt_o[s] = (evt_stream_q == StreamW'(s)) ? evt_q : '0;
     assign resync_o[s] = resync_q && (evt_stream_q == StreamW'(s));
@@ -829,6 +851,7 @@ module bmcr_ingress
     logic [IndexW-1:0] last_commit_q;
     logic last_anchor_q;
     logic last_writing_q;
+    logic [IndexW-1:0] last_whole_q;
     assign span = stream_state_q[s].commit_index - stream_state_q[s].first_valid;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -836,12 +859,24 @@ module bmcr_ingress
         last_commit_q  <= '0;
         last_anchor_q  <= 1'b0;
         last_writing_q <= 1'b0;
+        last_whole_q   <= '0;
       end else begin
         last_commit_q  <= stream_state_q[s].commit_index;
         last_anchor_q  <= anchor && (stream_q == StreamW'(s));
         last_writing_q <= pub_o[s].writing;
+        last_whole_q   <= pub_o[s].whole_index;
       end
     end
+
+    // the whole index moves only at the end of a packet's writes, or to a start's first index
+    a_whole_moves_at_end :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (pub_o[s].whole_index != last_whole_q) |->
+        (last_writing_q && !pub_o[s].writing) || last_anchor_q);
+
+    a_whole_is_commit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !pub_o[s].writing |-> pub_o[s].whole_index == stream_state_q[s].commit_index);
 
     // the flag is low only while the commit index holds for the packet
     a_commit_moves_while_writing :

@@ -165,6 +165,8 @@ package bmcr_pkg;
     logic [IndexW-1:0] gap_start;
     logic [IndexW-1:0] gap_end;
     logic writing;
+    logic whole_valid;
+    logic [IndexW-1:0] whole_index;
   } bmcr_ingress_pub_t;
 
   // scheduler to ingress, per stream

@@ -109,7 +109,6 @@ module bmcr_sched
   logic [OvershootW-PosFracW-1:0] prep_head_whole_q;
   logic [TsIndexW-1:0] start_index[NumStreams];
   logic signed [ErrorW-1:0] prep_fill;
-  logic prep_writing_q;
   logic [NumStreams-1:0] look_ahead_q;
   logic [PosW-1:0] pos[NumStreams];
   logic [NumStreams-1:0] resampled;
@@ -157,7 +156,6 @@ module bmcr_sched
         .prep_head_whole_i(prep_head_whole_q),
         .start_index_o    (start_index[s]),
         .prep_fill_i      (prep_fill),
-        .prep_writing_i   (prep_writing_q),
         .look_ahead_i     (look_ahead_q[s]),
         .pos_o            (pos[s]),
         .ratio_i          (ratio_i[s]),
@@ -301,22 +299,30 @@ module bmcr_sched
   logic [IndexHalfW:0] behind_half;
   logic [IndexHalfW:0] gap_start_half;
   logic [IndexHalfW:0] gap_end_half;
+  logic [IndexHalfW:0] whole_half;
   logic [TsIndexW-1:0] head_diff;
   logic [TsIndexW-1:0] head_start_diff;
   logic [IndexW-1:0] ahead_q;
   logic [IndexW-1:0] behind_q;
   logic [IndexHalfW-1:0] gap_start_low_q;
-  logic [3:0] borrow_q;
+  logic [4:0] borrow_q;
   logic [SlotW-1:0] commit_slot_q;
   logic [IndexW-1:IndexHalfW] commit_high_q;
   logic [IndexW-1:IndexHalfW] first_valid_high_q;
+  logic [IndexW-1:IndexHalfW] whole_high_q;
+  logic [IndexW-1:0] whole_ahead_q;
   logic [IndexW-1:0] prep_commit;
   logic [IndexW-1:0] prep_first_valid;
+  logic [IndexW-1:0] prep_whole;
   logic prep_resampled_q;
   logic gap_near;
 
-  assign prep_pub = pub_i[prep_sel_q];
+  assign prep_pub   = pub_i[prep_sel_q];
   assign prep_index = pos[prep_sel_q][PosW-1:PosFracW];
+
+  // the flags of a packet in progress serve the playout's start
+  logic unused_pub;
+  assign unused_pub  = ^{prep_pub.writing, prep_pub.whole_valid};
 
   // the window of a resampled stream starts at its tail, 31 samples behind floor(x)
   assign prep_window = resampled[prep_sel_q] ? play_o[prep_sel_q].tail : prep_index;
@@ -337,21 +343,15 @@ module bmcr_sched
       : prep_pub.commit_index;
   assign prep_first_valid = high ? {first_valid_high_q, prep_pub.first_valid[IndexHalfW-1:0]}
       : prep_pub.first_valid;
+  assign prep_whole = high ? {whole_high_q, prep_pub.whole_index[IndexHalfW-1:0]}
+      : prep_pub.whole_index;
   assign ahead_half = half_difference(prep_commit, prep_window, high, borrow_q[0]);
   assign behind_half = half_difference(prep_first_valid, prep_window, high, borrow_q[1]);
   assign gap_start_half = half_difference(prep_index, prep_pub.gap_start, high, borrow_q[2]);
   assign gap_end_half = half_difference(prep_index, prep_pub.gap_end, high, borrow_q[3]);
+  assign whole_half = half_difference(prep_whole, prep_index, high, borrow_q[4]);
   assign head_diff = prep_index[TsIndexW-1:0] - ts_head_i[prep_sel_q].index;
   assign head_start_diff = ts_head_i[prep_sel_q].index - start_index[prep_sel_q];
-
-  // whether a packet of the stream was being written as its commit index was read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prep_writing_q <= 1'b0;
-    end else if (prep_stage_q == PrepLow) begin
-      prep_writing_q <= prep_pub.writing;
-    end
-  end
 
   // from gap_start - 24 up to gap_end, exclusive
   assign gap_near = (gap_start_half[IndexHalfW-1:0] == '1)
@@ -361,8 +361,10 @@ module bmcr_sched
     if (prep_stage_q == PrepLow) begin
       ahead_q[IndexHalfW-1:0] <= ahead_half[IndexHalfW-1:0];
       behind_q[IndexHalfW-1:0] <= behind_half[IndexHalfW-1:0];
+      whole_ahead_q[IndexHalfW-1:0] <= whole_half[IndexHalfW-1:0];
       gap_start_low_q <= gap_start_half[IndexHalfW-1:0];
       borrow_q <= {
+        whole_half[IndexHalfW],
         gap_end_half[IndexHalfW],
         gap_start_half[IndexHalfW],
         behind_half[IndexHalfW],
@@ -371,6 +373,7 @@ module bmcr_sched
       commit_slot_q <= prep_pub.commit_slot;
       commit_high_q <= prep_pub.commit_index[IndexW-1:IndexHalfW];
       first_valid_high_q <= prep_pub.first_valid[IndexW-1:IndexHalfW];
+      whole_high_q <= prep_pub.whole_index[IndexW-1:IndexHalfW];
       prep_resampled_q <= resampled[prep_sel_q];
       prep_playing_q <= (state[prep_sel_q] == StPlaying) && prep_pub.active;
       prep_head_pass_q <= head_ready[prep_sel_q] && !head_diff[TsIndexW-1];
@@ -382,6 +385,7 @@ module bmcr_sched
     if (prep_stage_q == PrepHigh) begin
       ahead_q[IndexW-1:IndexHalfW] <= ahead_half[IndexHalfW-1:0];
       behind_q[IndexW-1:IndexHalfW] <= behind_half[IndexHalfW-1:0];
+      whole_ahead_q[IndexW-1:IndexHalfW] <= whole_half[IndexHalfW-1:0];
       prep_in_gap_q <= prep_pub.gap_valid && gap_near && gap_end_half[IndexHalfW-1];
     end
   end
@@ -424,7 +428,7 @@ module bmcr_sched
     end
   end
 
-  // fill of the frame, commit index minus the read position, saturated to 16 integer bits
+  // fill of the frame, the whole index minus the read position, saturated to 16 integer bits
   localparam logic [IndexW-1:0] FillMax = IndexW'(2 ** (IndexW - FracW - 1) - 1);
 
   logic [FracW-1:0] prep_frac;
@@ -437,7 +441,7 @@ module bmcr_sched
 
   always_ff @(posedge clk_i) begin
     if (prep_stage_q == PrepClamp) begin
-      fill_whole_q <= ahead_q - (prep_resampled_q ? Window : '0) - IndexW'(prep_frac != '0);
+      fill_whole_q <= whole_ahead_q - IndexW'(prep_frac != '0);
       fill_frac_q  <= -prep_frac;
     end
   end
@@ -728,32 +732,29 @@ module bmcr_sched
       prep_sel_q
   ) && (prep_index == prep_index_q));
 
-  // a held fill sample comes from a preparation that read no packet part way, and its whole
-  // commit index was read in one cycle with the flag
-  logic [NumStreams-1:0] read_writing_q;
-  logic [NumStreams-1:0] was_playing_q;
-  logic signed [ErrorW-1:0] last_fill_q[NumStreams];
+  // the fill of a preparation is the whole index read in one cycle minus the read position
+  logic [IndexW-1:0] read_whole_q;
+  logic [IndexW-1:0] read_fill_q;
 
-  for (genvar s = 0; s < NumStreams; s++) begin : g_fill_check
-    always_ff @(posedge clk_i) begin
-      if ((prep_stage_q == PrepLow) && (prep_sel_q == StreamW'(s))) begin
-        read_writing_q[s] <= pub_i[s].writing;
-      end
-      was_playing_q[s] <= state[s] == StPlaying;
-      last_fill_q[s]   <= status_o[s].fill;
+  always_ff @(posedge clk_i) begin
+    if (prep_stage_q == PrepLow) begin
+      read_whole_q <= prep_pub.whole_index;
     end
-
-    a_fill_whole_packet :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (status_o[s].fill != last_fill_q[s]) && was_playing_q[s] |-> !read_writing_q[s]);
+    if (prep_stage_q == PrepClamp) begin
+      read_fill_q <= read_whole_q - prep_index - IndexW'(prep_frac != '0);
+    end
   end
+
+  a_fill_whole_packet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (prep_stage_q == PrepSlot) |-> fill_whole_q == read_fill_q);
 
   a_commit_read_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (prep_stage_q == PrepHigh) |-> (prep_commit[IndexW-1:IndexHalfW] == $past(
       prep_pub.commit_index[IndexW-1:IndexHalfW]
-  )) && (prep_writing_q == $past(
-      prep_pub.writing
+  )) && (prep_whole[IndexW-1:IndexHalfW] == $past(
+      prep_pub.whole_index[IndexW-1:IndexHalfW]
   )));
 
   a_underrun_at_commit :

@@ -42,7 +42,6 @@ module bmcr_sched_play
     input  logic               [OvershootW-PosFracW-1:0] prep_head_whole_i,
     output logic               [           TsIndexW-1:0] start_index_o,
     input  logic signed        [             ErrorW-1:0] prep_fill_i,
-    input  logic                                         prep_writing_i,
     input  logic                                         look_ahead_i,
     output logic               [               PosW-1:0] pos_o,
     output logic                                         resampled_o,
@@ -169,13 +168,14 @@ module bmcr_sched_play
   logic record_fill_late_q;
   logic meas_pending_q;
 
-  // fill sample, taken by the first frame prepared after the commit index moves
+  // fill sample, taken by the first frame prepared after the whole index moves
   logic commit_lsb_q;
   logic commit_moved;
+  logic packet_moved_q;
+  logic whole_moved;
   logic fill_due_q;
   logic fill_take_q;
   logic fill_ready;
-  logic fill_retry;
   logic signed [ErrorW-1:0] fill_held_q;
 
   // frame descriptor
@@ -228,7 +228,7 @@ module bmcr_sched_play
   assign ramp_busy    = (state_q == StPlaying) && (shift_q != ShiftMute);
   assign role_ready   = role_pending ? !(ramp_q && ramp_busy) : ramp_q;
   assign role_due     = !group_active_q && (ref_due || role_ready);
-  assign start_ready  = pub_i.active && !need_inactive_q && !pub_i.writing;
+  assign start_ready  = pub_i.whole_valid && !need_inactive_q;
   assign report_keep  = group_active_q && (group_tag_q == report_i.tag) && !report_i.missed;
   assign issue_last   = (channel_q + 1'b1) >= group_channels_q;
 
@@ -241,6 +241,7 @@ module bmcr_sched_play
     ctl_i.packet_frames,
     pub_i.commit_slot,
     pub_i.first_valid,
+    pub_i.commit_index[IndexW-1:1],
     pub_i.gap_valid,
     pub_i.gap_start,
     pub_i.gap_end,
@@ -543,10 +544,10 @@ module bmcr_sched_play
                   state_q <= StAligning;
                 end else begin
                   state_q <= StPlaying;
-                  pos_q <= {pub_i.commit_index - IndexW'(ctl_i.fill_target), PosFracW'(0)};
+                  pos_q <= {pub_i.whole_index - IndexW'(ctl_i.fill_target), PosFracW'(0)};
                   shift_q <= ShiftMute;
                   fresh_q <= 1'b1;
-                  start_index_q <= TsIndexW'(pub_i.commit_index - IndexW'(ctl_i.fill_target));
+                  start_index_q <= TsIndexW'(pub_i.whole_index - IndexW'(ctl_i.fill_target));
                 end
               end
             end
@@ -751,33 +752,34 @@ module bmcr_sched_play
     end
   end
 
-  // every commit step moves the index by one, so its lowest bit toggles
+  // every commit step moves the index by one, so its lowest bit toggles. the whole index takes
+  // the packet's steps once its writes are done
   assign commit_moved = pub_i.commit_index[0] != commit_lsb_q;
+  assign whole_moved  = (commit_moved || packet_moved_q) && !pub_i.writing;
 
-  // the preparation reads the commit index in the cycle after its grant, so a step seen up to
-  // the grant is in the sample, and a later one leaves the flag set for the next frame. a
-  // preparation that read the index while a packet was being written takes no sample and leaves
-  // the flag set, so that every sample holds whole packets
+  // the preparation reads the whole index in the cycle after its grant, so a step seen up to
+  // the grant is in the sample, and a later one leaves the flag set for the next frame
   assign fill_ready   = (frame_q == FrPrep) && prep_done_i && fill_take_q;
-  assign fill_retry   = fill_ready && prep_writing_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_lsb_q <= 1'b0;
-      fill_due_q   <= 1'b1;
-      fill_take_q  <= 1'b0;
-      fill_held_q  <= '0;
+      packet_moved_q <= 1'b0;
+      fill_due_q <= 1'b1;
+      fill_take_q <= 1'b0;
+      fill_held_q <= '0;
     end else begin
-      commit_lsb_q <= pub_i.commit_index[0];
+      commit_lsb_q   <= pub_i.commit_index[0];
+      packet_moved_q <= (commit_moved || packet_moved_q) && pub_i.writing;
       if (prep_grant_i) begin
-        fill_take_q <= (fill_due_q || commit_moved) && (state_q == StPlaying);
+        fill_take_q <= (fill_due_q || whole_moved) && (state_q == StPlaying);
         fill_due_q  <= state_q != StPlaying;
-      end else if (commit_moved || fill_retry || (state_q != StPlaying)) begin
+      end else if (whole_moved || (state_q != StPlaying)) begin
         fill_due_q <= 1'b1;
       end
       if (state_q != StPlaying) begin
         fill_held_q <= '0;
-      end else if (fill_ready && !prep_writing_i) begin
+      end else if (fill_ready) begin
         fill_held_q <= prep_fill_i;
       end
     end
@@ -902,18 +904,10 @@ module bmcr_sched_play
   a_record_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) record_write |-> !record_busy);
 
-  // a commit step while playing is sampled by the next preparation
+  // a move of the whole index while playing is sampled by the next preparation
   a_fill_move_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_moved && !prep_grant_i |=> fill_due_q);
-
-  // a preparation that met a packet part way leaves the flag set
-  a_fill_retry_due :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_retry |=> fill_due_q);
-
-  // a retry is seen outside a grant, because a preparation ends before the next one is granted
-  a_prep_done_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) prep_done_i |-> !prep_grant_i);
+      whole_moved && !prep_grant_i |=> fill_due_q);
 
   a_fill_idle_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
