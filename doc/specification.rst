@@ -462,7 +462,7 @@ Realignment and change of reference
 
 ``realign_i`` ramps the reference down over 24 frames and then puts it back into aligning, where the rules above apply to the queue heads that follow. A resynchronization of the reference by the ingress does the same without the ramp, since the ring no longer holds the old audio.
 
-A new ``ref_select`` takes effect at the next group boundary of the two streams concerned. ``ref_change_o`` pulses once for each change, at the first group boundary of the new reference after the commit, whatever its playout state. A stream with no group in progress, such as a disabled or waiting one, is at a boundary. The servo therefore drops its lock before the new reference has ramped down and aligned, and the stream does not pulse again when it switches to bypass. The old reference becomes a resampled stream. If at least 32 samples plus ``PACKET_FRAMES`` lie between its read index and its commit index, it goes on in place at ``x = i`` with a zero fraction and no break. Otherwise it ramps down over 24 frames, restarts at ``x = whole_index - fill_target`` and ramps up. The new reference ramps down over 24 frames if it was playing, switches to bypass and aligns.
+A new ``ref_select`` takes effect at the next group boundary of the two streams concerned. ``ref_change_o`` pulses once for each change, at the first group boundary of the new reference after the commit, whatever its playout state. A stream with no group in progress, such as a disabled or waiting one or one whose port's bit-clock side is in reset, is at a boundary. The servo therefore drops its lock before the new reference has ramped down and aligned, and the stream does not pulse again when it switches to bypass. The old reference becomes a resampled stream. If at least 32 samples plus ``PACKET_FRAMES`` lie between its read index and its commit index, it goes on in place at ``x = i`` with a zero fraction and no break. Otherwise it ramps down over 24 frames, restarts at ``x = whole_index - fill_target`` and ramps up. The new reference ramps down over 24 frames if it was playing, switches to bypass and aligns.
 
 Measurement records
 ~~~~~~~~~~~~~~~~~~~

@@ -347,9 +347,11 @@ module bmcr_sched_play
   end
 
   // a new selection is announced at the first group boundary in any playout state, before a
-  // ramp down, so the servo drops its lock at once
-  assign ref_due  = is_ref_i && (ref_owed_q || !ref_last_q);
-  assign ref_take = (idle_action == IdleRole) && ref_due;
+  // ramp down, so the servo drops its lock at once. a port in reset has no group after the
+  // first lost slot, so its later slots are boundaries too
+  assign ref_due = is_ref_i && (ref_owed_q || !ref_last_q);
+  assign ref_take = ref_due && ((idle_action == IdleRole)
+      || ((idle_action == IdleLost) && !group_active_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
