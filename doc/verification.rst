@@ -375,9 +375,9 @@ Formal proofs
      - every ``bmcr_tb`` test, every ``unit_rate`` test
    * - ``ingress``
      - ingress with its beat FIFO and timestamp store (store contents free)
-     - every data and zero-fill write lies inside the ring of its packet, copied from the stream's active configuration. Each stream's commit index moves only in the cycle after one in which its ``writing`` flag was high, apart from the move of a start or resynchronization, the flag is high only while the stream holds the packet, and no write is presented after the flag falls until the next packet is taken
+     - every data and zero-fill write lies inside the ring of its packet, copied from the stream's active configuration. Each stream's commit index moves only in the cycle after one in which its ``writing`` flag was high, apart from the move of a start or resynchronization, the flag is high only while the stream holds the packet, and no write is presented after the flag falls until the next packet is taken. The whole index equals the commit index while the flag is low and moves only as the flag falls or at a start or resynchronization
      - accepted partitions only, a configuration changes only with its restart pulse, beats hold until taken
-     - bounded, 26 steps of half a cycle (13 core cycles), because the beat FIFO's clock gates sample their enables on the falling edge. A cover run reaches the first commit move after a start and the first fall of the flag at step 23, so the writing properties are checked over the first packet only
+     - bounded, 26 steps of half a cycle (13 core cycles), because the beat FIFO's clock gates sample their enables on the falling edge. A cover run reaches the first commit move after a start and the first fall of the flag at step 23, so the writing and whole index properties are checked over the first packet only. A planted fault that publishes the commit index as the whole index fails the proof at step 23
      - every ``bmcr_tb`` test
 
 Every property module also runs in the simulator. The harnesses of the FIFO, the synchronizer, the arbiter and the resampler instantiate their property modules, and ``formal_props`` and ``formal_props_swapped`` drive the four harnesses with random stimulus that keeps to the assumptions, with the two clocks of the FIFO and the synchronizer in both speed orders. The property modules of the servo, the rate estimator and the ingress are bound to their units by the bind files that the proofs read, so they run in every top-level test and in every test of the servo and rate estimator unit testbenches. A netlist run leaves these binds out. The ingress proof's assumptions are stimulus constraints and stay in its harness, because in the block the register file and the talker provide them.

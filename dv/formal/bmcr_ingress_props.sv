@@ -31,6 +31,7 @@ module bmcr_ingress_props
     logic [IndexW-1:0] last_commit_q;
     logic              last_anchor_q;
     logic              last_writing_q;
+    logic [IndexW-1:0] last_whole_q;
     logic              fallen;
     logic              after_fall_q;
 
@@ -42,11 +43,13 @@ module bmcr_ingress_props
         last_commit_q  <= '0;
         last_anchor_q  <= 1'b0;
         last_writing_q <= 1'b0;
+        last_whole_q   <= '0;
         after_fall_q   <= 1'b0;
       end else begin
         last_commit_q  <= pub_o[s].commit_index;
         last_anchor_q  <= anchor && (stream_q == StreamW'(s));
         last_writing_q <= pub_o[s].writing;
+        last_whole_q   <= pub_o[s].whole_index;
         after_fall_q   <= !header_take && (fallen || after_fall_q);
       end
     end
@@ -60,6 +63,16 @@ module bmcr_ingress_props
     // the flag is high only for the stream that holds the packet
     p_ingress_writing_owner_locked :
     assert property (@(posedge clk_i) !rst_ni || !pub_o[s].writing || locked[s]);
+
+    // the whole index is the commit index outside a packet's writes, and it moves only as the
+    // flag falls or to the first index of a start or resynchronization
+    p_ingress_whole_is_commit :
+    assert property (@(posedge clk_i) !rst_ni || pub_o[s].writing
+        || pub_o[s].whole_index == pub_o[s].commit_index);
+
+    p_ingress_whole_moves_at_end :
+    assert property (@(posedge clk_i) !rst_ni || pub_o[s].whole_index == last_whole_q
+        || last_anchor_q || (last_writing_q && !pub_o[s].writing));
 
     // no write of the packet is presented once its flag has fallen
     p_ingress_no_write_after_fall :
