@@ -59,10 +59,14 @@ task automatic bclk_ref_enter_reset(string what);
         "%s: stream 1 does not follow the resampler model before the reset", what));
   port_mode[1] = PortUnchecked;
 
+  // a seeded point of the word-clock period
+  @(posedge wclk);
+  wait_us(rng.uniform() * RepairsWordClockUs);
   @(negedge bclk);
   bclk_rst_n = 1'b0;
   asserted = $realtime;
-  note($sformatf("%s: bit-clock reset asserted", what));
+  note($sformatf("%s: bit-clock reset asserted %0.2f us after a word-clock edge", what,
+                 local_diff_ns(local_at_now(), wclk_rise_times[$]) / 1000.0));
   wait_us(BclkRefStartUs);
   apb_read(RegStatus, status);
   check(status[RepairsStatusLock], $sformatf(
