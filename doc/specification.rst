@@ -203,7 +203,7 @@ Ports
    * - ``pub_o``
      - out
      - ``bmcr_ingress_pub_t [4]``
-     - commit index and slot, first valid index, gap record, packet being written
+     - commit index and slot, first valid index, gap record, packet being written, commit index after the latest whole packet
    * - ``resync_o``
      - out
      - 4 pulses
@@ -474,7 +474,7 @@ For a resampled stream, the frame in which floor(x) first reaches or passes the 
 A stream holds one record per group, and the rate estimator takes one measurement per word-clock period. While the stream's timestamps lie more than one group apart, floor(x) passes at most one head per group, so every timestamp that reaches the head of the queue while the stream plays gives exactly one measurement. These heads are popped unused:
 
 * a head passed in a group that already has its record, which happens when the timestamps lie one group apart or closer and the ratio is above one,
-* heads whose index lies below floor(x) at the start of the stream (``commit_index - fill_target``, or i when the old reference goes on in place), since the read position passed them before the stream played,
+* heads whose index lies below floor(x) at the start of the stream (``whole_index - fill_target``, or i when the old reference goes on in place), since the read position passed them before the stream played,
 * a head that floor(x) has passed by two samples or more, which follows skipped frames or a queue that fell behind,
 * heads passed while the stream ramps down for a change of reference.
 
@@ -487,15 +487,15 @@ A report gives a measurement, and an aligning frame a verdict, only if a word-cl
 Fill
 ~~~~
 
-The fill of a stream is ``whole_index * 2^16 - floor(n * 2^16)`` for the read position n (i of the reference, x of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in the first frame that is prepared after the stream's whole index has moved, from the whole index as the frame is prepared and the read position of that frame before its advance, and the sample is held until the next one. Because the read position moves only between frames, the sample is the fill just after the latest whole packet was committed, resolved to the fraction of x, and a change of theta moves it continuously. It does not depend on the frame in which a measurement falls, nor on the pace of the packet's beats.
+The fill of a stream is ``whole_index * 2^16 - floor(n * 2^16)`` for the read position n (i of the reference, x of a resampled stream), in samples with 16 fraction bits, saturated to the signed 32-bit range. It is sampled in the first frame that is prepared after the stream's whole index has moved, from the whole index as the frame is prepared and the read position of that frame before its advance, and the sample is held until the next one. Because the read position moves only between frames, the sample is the fill just after the latest whole packet was committed, resolved to the fraction of x, and a change of theta moves it continuously. It does not depend on the frame in which a measurement falls.
 
-Each stream has a flag that is set whenever its whole index moves and while it is not playing. The scheduler sees the move from the commit index and the writing flag: a commit step seen while ``pub_i[s].writing`` is low, or a step seen while it was high followed by its fall. A frame prepared with the flag set clears it at the grant of its preparation, which reads the whole index in the next cycle, and takes the sample. A move up to the grant is in the sample, and a later one sets the flag again. The commit index moves over a packet one frame at a time, so a preparation can fall inside a packet's writes, and it then reads the whole index of the packet before. A sample is taken within one group after a packet's writes end, given the stream is prepared every group. If the writes of the next packet begin before that preparation, as with a source that paces its beats over nearly the whole packet interval, the sample is still the one of the latest whole packet, taken later by the time until the preparation, so it can lie up to one advance of the read position (one group) below the fill just after the commit.
+Each stream has a flag that is set whenever its whole index moves and while it is not playing. The scheduler sees the move from the commit index and the writing flag: a commit step seen while ``pub_i[s].writing`` is low, or a step seen while it was high followed by its fall. A frame prepared with the flag set clears it at the grant of its preparation, which reads the whole index in the next cycle, and takes the sample. A move up to the grant is in the sample, and a later one sets the flag again. The commit index moves over a packet one frame at a time, so a preparation can fall inside a packet's writes, and it then reads the whole index of the packet before. A sample is taken within one group after a packet's writes end, given the stream is prepared every group. If the writes of the next packet begin before that preparation, as with a source that paces its beats over nearly the whole packet interval, the sample is still the one of the latest whole packet, taken later by the time until the preparation, so it can lie up to one advance of the read position below the fill just after the commit. A packet whose beats are paced is whole only after its last beat, so its sample is taken that much later than for the same packet sent at full speed, and lies lower by the advance of the read position over that time.
 
 The first frame of a group is prepared once the group's report has come, and each later frame once the frame before has been issued and all its entries have reached the port FIFO. The port FIFO paces them, because an entry is issued only when the FIFO has room for it. In steady play the FIFO of 16 entries still holds the C x F entries of the starting group at the report, so frame f of the new group is issued in full only after the port has sent C x (F + f + 1) - 16 of them. At the largest channel count (16 x 48 kHz / R) the frames of a group are therefore prepared about one frame period apart. The sample then resolves the arrival of a packet to a frame, and moves by one advance of the read position (one sample within 1,000 ppm) as the arrival crosses a preparation. With fewer channels, each frame that fits in the free entries is followed at once by the preparation of the next, within the time that its entries take to reach the FIFO, so the sample moves by one sample at each of these preparations within that short span. At 96 kHz it moves by two samples with up to five channels, and at 192 kHz by four samples with up to two channels and by two samples with three.
 
 A measurement record takes the held sample as its frame records, after the frame's own sample if it takes one. A record made at an alignment comes before its frame is prepared, and takes the sample of that frame. The record carries the sample to ``ref_meas_o.fill`` or ``rate_meas_o.fill``, and the rate estimator's fill loop uses ``rate_meas_o.fill``. A record made in a frame whose preparation fell inside a packet's writes carries the sample held from before that packet.
 
-``status_o[s].fill`` is the held sample of stream s. It is zero while the stream is not playing and until its first sample, which the first frame that the stream prepares as playing takes, because the flag is still set, unless that preparation falls inside a packet's writes. ``status_o[s].ratio`` is ``ratio_i[s]``.
+``status_o[s].fill`` is the held sample of stream s. It is zero while the stream is not playing and until its first sample, which the first frame that the stream prepares as playing takes, because the flag is still set. ``status_o[s].ratio`` is ``ratio_i[s]``.
 
 Resampler
 ---------

@@ -874,9 +874,11 @@ module bmcr_ingress
         (pub_o[s].whole_index != last_whole_q) |->
         (last_writing_q && !pub_o[s].writing) || last_anchor_q);
 
-    a_whole_is_commit :
+    // a packet's writes begin from the commit index that it was decided on
+    a_whole_at_rise :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !pub_o[s].writing |-> pub_o[s].whole_index == stream_state_q[s].commit_index);
+        pub_o[s].writing && !last_writing_q && !last_anchor_q |->
+        pub_o[s].whole_index == last_commit_q);
 
     // the flag is low only while the commit index holds for the packet
     a_commit_moves_while_writing :

@@ -499,7 +499,7 @@ module bmcr_sched
     if (!rst_ni) begin
       look_ahead_q <= '0;
     end else if (prep_stage_q == PrepSlot) begin
-      look_ahead_q[prep_sel_q] <= $signed(fill_whole_q) > $signed(look_ahead_floor);
+      look_ahead_q[prep_sel_q] <= $signed(ahead_q) > $signed(look_ahead_floor);
     end
   end
 
