@@ -326,6 +326,7 @@ module bmcr_tb;
     copy.first_frame = packet.first_frame;
     copy.beats = packet.beats;
     copy.first_beat_time = packet.first_beat_time;
+    copy.last_beat_time = packet.last_beat_time;
     copy.play_seen = packet.play_seen;
     copy.play = packet.play;
     copy.play_low_cycles = packet.play_low_cycles;
@@ -460,10 +461,17 @@ module bmcr_tb;
     logic [LaneW-1:0] lane;
     bmcr_axis_user_t user;
     logic [$bits(bmcr_axis_user_t)-1:0] noise;
+    int unsigned pace;
     user.stream = packet.tuser_stream;
     user.first_index = packet.first_index;
     user.pres_time = packet.pres_ns[31:0];
+    pace = talker_cfg[packet.stream].beat_pace;
     foreach (packet.beats[b]) begin
+      // a paced stream holds tvalid low between its beats, and the next packet waits for it
+      if (b > 0 && pace > 1) begin
+        axis_req.tvalid <= 1'b0;
+        repeat (pace - 1) @(posedge clk);
+      end
       while (axis_gap_percent > 0 && rng.chance(
           axis_gap_percent
       )) begin
@@ -488,6 +496,7 @@ module bmcr_tb;
         packet.play = play_mid[packet.tuser_stream];
         packet.play_low_cycles = play_low_cycles[packet.tuser_stream];
       end
+      packet.last_beat_time = time_value;
       axis_beats++;
     end
     axis_sent.push_back(packet);
@@ -920,6 +929,17 @@ module bmcr_tb;
   int unsigned model_confirmed[NumStreams];
   bmcr_codec_frame model_before[NumStreams][$];
 
+  // tracked read positions by frame start, kept for the ports that a test names
+  bit model_keep[NumStreams];
+  logic [LocalTimeW-1:0] model_kept_start[NumStreams][$];
+  logic [PosW-1:0] model_kept_position[NumStreams][$];
+
+  function automatic void model_keep_position(int unsigned p, bmcr_codec_frame frame);
+    if (!model_keep[p]) return;
+    model_kept_start[p].push_back(frame.start);
+    model_kept_position[p].push_back(model_position[p]);
+  endfunction
+
   function automatic logic signed [SampleW-1:0] model_output(
       int unsigned s, int unsigned channel, logic [IndexW-1:0] x, logic [PosFracW-1:0] frac = '0);
     logic signed [SampleW-1:0] window[64];
@@ -1019,6 +1039,7 @@ module bmcr_tb;
         model_step[p] = 0;
         model_step_min[p] = 0;
         model_step_max[p] = 0;
+        model_keep_position(p, frame);
         model_frames[p] += 3;
         checks += 3;
       end else begin
@@ -1038,7 +1059,8 @@ module bmcr_tb;
           )
           ));
     if (model_failures[p] >= 3) return;
-    if (!model_track(p, frame)) begin
+    if (model_track(p, frame)) model_keep_position(p, frame);
+    else begin
       good = 1'b0;
       model_failures[p]++;
       if (model_failures[p] == 3) note($sformatf("port %0d: model tracking stops", p));
@@ -1228,6 +1250,7 @@ module bmcr_tb;
       talker_cfg[s].enable = 1'b0;
       port_mode[s] = PortUnchecked;
       port_ramp_check[s] = 1'b1;
+      model_keep[s] = 1'b0;
       talker_fault[s] = FaultNone;
       talker_delay_ns[s] = 0.0;
     end

@@ -183,6 +183,8 @@ package bmcr_tb_pkg;
     int unsigned burst;
     real tone_hz;
     real tone_amplitude;
+    // core cycles from one beat of a packet to the next, 0 for back to back
+    int unsigned beat_pace;
   } talker_cfg_t;
 
   // servo and loop registers written at bring-up
@@ -257,6 +259,7 @@ package bmcr_tb_pkg;
     cfg.burst = 1;
     cfg.tone_hz = 997.0;
     cfg.tone_amplitude = 0.89;
+    cfg.beat_pace = 0;
     return cfg;
   endfunction
 
@@ -391,6 +394,7 @@ package bmcr_tb_pkg;
     longint unsigned first_frame;
     logic [SampleW-1:0] beats[$];
     logic [LocalTimeW-1:0] first_beat_time;
+    logic [LocalTimeW-1:0] last_beat_time;
     // published playout view of the packet's stream while its first beat was taken
     bit play_seen;
     bmcr_play_pub_t play;
