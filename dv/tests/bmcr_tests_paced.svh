@@ -54,10 +54,11 @@ task automatic paced_wait_sent(int unsigned s, int unsigned from, int unsigned n
                                   s, PacedSentWaitUs));
 endtask
 
+// a wait shorter than the time precision would be a #0, which the Verilator model refuses
 task automatic paced_wait_local(logic [LocalTimeW-1:0] moment);
   real ahead_ns;
   ahead_ns = local_diff_ns(moment, local_at_now());
-  if (ahead_ns > 0.0) wait_us(ahead_ns / 1000.0);
+  if (ahead_ns > 1.0) wait_us(ahead_ns / 1000.0);
 endtask
 
 function automatic real paced_us_between(logic [LocalTimeW-1:0] first, logic [LocalTimeW-1:0] last);
@@ -156,7 +157,7 @@ task automatic paced_start_phase(int unsigned phase, real offset_us, output bit 
 
   // first beats at the phase
   @(posedge wclk);
-  wait_us(offset_us);
+  if (offset_us > 0.0) wait_us(offset_us);
   start = $realtime;
   sent_from = axis_sent.size();
   pushed_from = talker_packets[PacedStream];
