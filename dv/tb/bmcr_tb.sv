@@ -1274,6 +1274,7 @@ module bmcr_tb;
   `include "dv/tests/bmcr_tests_crossing.svh"
   `include "dv/tests/bmcr_tests_paced.svh"
   `include "dv/tests/bmcr_tests_bclk_ref.svh"
+  `include "dv/tests/bmcr_tests_look_ahead.svh"
 
   task automatic run_test(string name);
     bit found;
@@ -1301,6 +1302,7 @@ module bmcr_tb;
     if (!found) fork tests_crossing_run(name, found); join
     if (!found) fork tests_paced_run(name, found); join
     if (!found) fork tests_bclk_ref_run(name, found); join
+    if (!found) fork tests_look_ahead_run(name, found); join
     if (!found) $fatal(1, "unknown test %s", name);
   endtask
 
