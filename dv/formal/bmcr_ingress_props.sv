@@ -64,11 +64,11 @@ module bmcr_ingress_props
     p_ingress_writing_owner_locked :
     assert property (@(posedge clk_i) !rst_ni || !pub_o[s].writing || locked[s]);
 
-    // the whole index is the commit index outside a packet's writes, and it moves only as the
-    // flag falls or to the first index of a start or resynchronization
-    p_ingress_whole_is_commit :
-    assert property (@(posedge clk_i) !rst_ni || pub_o[s].writing
-        || pub_o[s].whole_index == pub_o[s].commit_index);
+    // a packet's writes begin from the commit index that it was decided on, and the whole index
+    // moves only as the flag falls or to the first index of a start or resynchronization
+    p_ingress_whole_at_rise :
+    assert property (@(posedge clk_i) !rst_ni || !pub_o[s].writing || last_writing_q
+        || last_anchor_q || pub_o[s].whole_index == last_commit_q);
 
     p_ingress_whole_moves_at_end :
     assert property (@(posedge clk_i) !rst_ni || pub_o[s].whole_index == last_whole_q
