@@ -297,7 +297,7 @@ The period rule of the codec ports, the clock gates of the ports and the registe
 Review of the whole-packet fill sample
 --------------------------------------
 
-The writing flag of the ingress and its use by the scheduler (unit specification, sections Ingress and Scheduler, Fill) were reviewed by reading the RTL against the requirements. The review found no way for a sample to be taken from a packet that is only part written, including starts, resynchronizations, gaps, overrun cuts, malformed and dropped packets, back-to-back packets and a stalled beat FIFO.
+The writing flag of the ingress and its use by the scheduler (unit specification, sections Ingress and Scheduler, Fill) were reviewed by reading the RTL against the requirements. Each fix below is given as the design now has it, and the whole index that took the place of the retry was reviewed again (next section). The review found no way for a sample to be taken from a packet that is only part written, including starts, resynchronizations, gaps, overrun cuts, malformed and dropped packets, back-to-back packets and a stalled beat FIFO.
 
 .. list-table::
    :header-rows: 1
@@ -311,8 +311,8 @@ The writing flag of the ingress and its use by the scheduler (unit specification
    * - W1
      - A stream started at a group boundary took ``x = commit_index - fill_target`` from a commit index part way through a packet, so its fill began above the target by the frames still to come, for the fill loop to remove.
      - major
-     - A stream starts only at a group boundary at which no packet of it is being written.
-     - no test starts a stream inside a packet's writes on purpose; the whole suite passes with the change
+     - A stream starts at ``x = whole_index - fill_target``, from the commit index after its latest whole packet, which the ingress publishes.
+     - ``paced_source_start``
    * - W2
      - The flag could fall in the middle of a packet if the beat FIFO ran empty, and no check would see it, because the fill tests send beats without gaps.
      - major
@@ -321,15 +321,51 @@ The writing flag of the ingress and its use by the scheduler (unit specification
    * - W3
      - The retry term at the grant of a preparation could never be true, since a preparation ends before the next one is granted.
      - minor
-     - Removed, and asserted as ``a_prep_done_apart``.
-     - ``a_prep_done_apart``
+     - Removed. The retry itself is gone, since a preparation inside a packet's writes now reads the whole index.
+     - none needed
    * - W4
-     - A source whose writes of one stream cover every preparation defers the sample without bound, and records made before a stream's first sample carry a fill of zero.
-     - minor
-     - Not changed. The bound and the first sample are stated in the unit specification and the case is listed in the known issues.
-     - none
+     - A source whose writes of one stream cover every preparation defers the sample without bound, and records made before a stream's first sample carry a fill of zero. Such a source also keeps the stream from starting, because a start waited for a boundary outside a packet's writes.
+     - major
+     - The start and the sample take the whole index, so neither depends on the pace of the source, and the first frame a stream prepares takes its sample.
+     - ``paced_source_start``, ``paced_reference_start``
    * - W5
-     - ``a_commit_read_once`` and ``a_fill_whole_packet`` restate the capture of the flag, so they fail only if that capture is changed.
+     - ``a_commit_read_once`` and ``a_fill_whole_packet`` restate the capture of the indices, so they fail only if that capture is changed.
      - minor
-     - Kept. ``fill_edge_sweep`` checks from the ports that each packet gives one whole sample after its last commit move.
+     - Kept. ``fill_edge_sweep`` checks from the ports that each packet gives one whole sample after its last commit move, and the ingress proof checks that the whole index holds through a packet's writes.
      - ``fill_edge_sweep``, ``fill_edge_sweep_96k``
+
+Review of the whole-index start and the announcement during a bit-clock reset
+------------------------------------------------------------------------------
+
+The whole index of the ingress, its use for the start, the fill sample and the look-ahead of the old reference, and the announcement of a change of reference in a port's bit-clock reset (unit specification, sections Ingress, Playout, Realignment and change of reference, and Fill) were reviewed by reading the RTL against the requirements and by probes in the simulator. Back-to-back packets of one stream and of two, starts and resynchronizations with packets in flight, a restart during a packet, overrun cuts, incomplete last frames, gaps, dropped packets, a packet longer than the ring while the stream waits, a bit-clock reset during a packet, the reference's start into aligning and a second change of reference within one bit-clock reset were worked through and found to behave as specified. The change adds 489 cells in synthesis (39,524 against 39,035).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - X1
+     - The old reference's test for going on in place took the fill, which is the whole index minus the read index, instead of the commit index. During a packet's writes the whole index trails the commit index by the frames already committed, so an 8-channel reference whose packets were paced over 86 us ramped down and restarted in three of four changes where 41 samples lay ahead against the 38 required.
+     - major
+     - The test takes the commit index minus the read index that the preparation holds.
+     - ``look_ahead_paced_switch``
+   * - X2
+     - ``a_whole_is_commit`` and its proof property could not fail, since the whole index is selected by the writing flag itself, and the ingress proof never reaches a packet that is not a start, so a whole index one above the decided commit index passed it.
+     - minor
+     - Replaced by ``a_whole_at_rise`` and ``p_ingress_whole_at_rise``: a packet's writes begin with the whole index at the commit index of the cycle before. A proof of depth 44, deep enough for a second packet, was run with that fault planted and had reached step 32 with no verdict after 15 minutes, so the case is checked in the simulator, as the verification document states.
+     - ``a_whole_at_rise``, ``a_whole_moves_at_end``
+   * - X3
+     - The unit specification still gave the start at the commit index in the list of stale heads, claimed that the fill sample does not depend on the pace of a packet's beats, bounded a late sample by a group instead of a frame's advance, and did not list the whole index among the ingress ports.
+     - minor
+     - Corrected. A paced packet is whole only after its last beat, so its sample is taken later and lies lower by the read position's advance over that time.
+     - none needed
+   * - X4
+     - A playing stream whose resynchronization packet is decided can take one sample of the new first index minus its old read position before it returns to waiting, so ``FILL`` can show that value for up to about a frame.
+     - minor
+     - Not changed. No record carries the value, because the resynchronization discards the stream's timestamps. Listed in the known issues.
+     - none
+

@@ -130,9 +130,21 @@ Tests
    * - ``fill_arrival``
      - a resampled stream whose 6-frame packets land half a frame after a word-clock edge, with the synthesizer at a fixed rate and no fill trim. The packets' timestamps stay while their arrival moves one frame later every eight packets, up to five frames. ``FILL``, read two frames after each arrival, must hold one level within 0.05 samples at each delay and drop by one sample per frame of delay within 0.25 samples, and every measurement in a hold must carry that level within 0.05 samples. With seed 1 (``make test TEST=fill_arrival SEED=1``) ``FILL`` reads 65 to 60 for delays of zero to five frames. The RTL that sampled the fill in the frame that records a measurement fails the test, with ``FILL`` from 60 to 65 at no delay and 59 at delays of two to five frames
    * - ``fill_arrival_edge``
-     - ``fill_arrival`` with 16-channel packets sent at the word-clock edge, so that the preparation of a frame falls inside the writes of every packet. That preparation takes no sample and a later frame samples the whole packet, so ``FILL`` and every measurement of a hold must carry the same level as in ``fill_arrival``. With seed 1 ``FILL`` reads 65 to 60 for delays of zero to five frames and all 50 measurements compared carry that level
+     - ``fill_arrival`` with 16-channel packets sent at the word-clock edge, so that the preparation of a frame falls inside the writes of every packet. That preparation reads the whole index from before the packet and takes no new sample, and the first frame prepared after the packet's writes samples it, so ``FILL`` and every measurement of a hold must carry the same level as in ``fill_arrival``. With seed 1 ``FILL`` reads 65 to 60 for delays of zero to five frames and all 50 measurements compared carry that level
    * - ``fill_edge_sweep``, ``fill_edge_sweep_96k``
      - a resampled stream of 6-frame packets (16 channels at 48 kHz, 8 at 96 kHz) whose timestamps stay on their grid while the arrival of its packets is swept over one word-clock period, in steps of 25 ns from 300 ns before an edge to 75 ns after it and of 250 ns from there on, so that the writes of some packets straddle a preparation at many cycle offsets. The word clock runs 60 ppm fast, so that the ratio stays off one and consecutive whole samples differ, and the test reads ``RATIO`` before every packet to confirm it. Every packet must give exactly one held sample, after its last commit move and within two word-clock periods of it, ``FILL`` read before the next packet must equal that sample, every ``FILL`` read must lie within 0.05 samples of one level once the groups between the packet's edge and its sample are added back (at 96 kHz a level one sample lower is also accepted, since the second frame of a group can take the sample), and every record must carry the sample of the latest packet or of the one before. The RTL that sampled a preparation inside a packet's writes fails both (14 and 3 packets with a short sample before their last commit move)
+   * - ``paced_source_start``
+     - a resampled 8-channel stream whose source presents each beat of its 6-frame packets 990 core cycles after the one before, so a packet's writes take 46,530 of its 48,000 cycles, with the locked reference's packets between at full speed. At eight phases of the packets over one word-clock period ``STATE`` must read playing within two groups of the first whole packet and the port must follow the resampler model. ``FILL``, read after each packet, must equal the commit index after it minus the tracked read position of one of the frames prepared in the two groups after it within 0.01 samples, and lie within 2 samples of the target (three less after the packets are delayed by three frames with their timestamps kept), with ``RATIO`` within 250 ppm
+   * - ``paced_reference_start``
+     - a 2-channel reference whose beats come 3,900 core cycles apart, so its writes cover 42,900 of the 48,000 cycles of a packet interval. From the enable it must play within one group of its first packet's due time, lock within 20 ms and keep every sample within 100 ns of its due time for 2 ms. After commits that put its first beats at eight phases over one word-clock period it must align again each time, with the lock held and its samples within 100 ns
+   * - ``paced_start_fill``
+     - a one-channel resampled stream whose beats are paced over about 98 % of the packet interval. A monitor of the scheduler's state requires the stream to start at a packet boundary behind the commit index and every fill sample to be a packet boundary minus the read position, with more than 20 samples in 6 ms. It reads internal signals and does not run on a netlist
+   * - ``look_ahead_paced_switch``
+     - an 8-channel reference whose 6-frame packets are paced over about 86 us, with enough latency that more than 32 + ``PACKET_FRAMES`` samples always lie between its read index and its commit index, moved to stream 1 and back four times. At each change the old reference must go on in place exactly when the commit index, as the preparation read it, lies more than that far ahead, which a monitor of the scheduler's state checks. It does not run on a netlist
+   * - ``ref_change_bclk_reset``
+     - a change of reference to a resampled stream 30 us into a bit-clock reset, on a locked servo with ``LOCK_COUNT`` 4. ``STATUS.SERVO_LOCK`` must read 0, ``IRQ_STATUS.SERVO_LOCK_CHANGE`` 1 and the servo must have had one ``ref_change_i`` pulse at the first poll two word-clock periods and one tick after the ``COMMIT`` write, and stay so until the reset ends. After the release the new reference aligns with its ramp, locks again no sooner than three ticks after its first measurement and plays every sample within 100 ns of its due time, and the old reference restarts with a resampler ramp near its fill target and follows the model, with no further ``ref_change_i`` pulse
+   * - ``ref_change_bclk_back``
+     - a change of reference and, 300 us later, a change back within one bit-clock reset. Each must reach the servo as one ``ref_change_i`` pulse within the same bound, the second with no lock change. After the release stream 0 aligns and locks again as the reference and stream 1 restarts resampled, with two pulses in all
    * - ``commit_overlap``
      - a stream is moved onto the words of a playing stream whose own commit is refused in the same ``COMMIT``: the refused stream stops with its ``REFUSAL`` and ``COMMIT_ERROR``, the moved stream plays its reference samples intact from its new words
    * - ``commit_overlap_orders``
@@ -377,7 +389,7 @@ Formal proofs
      - ingress with its beat FIFO and timestamp store (store contents free)
      - every data and zero-fill write lies inside the ring of its packet, copied from the stream's active configuration. Each stream's commit index moves only in the cycle after one in which its ``writing`` flag was high, apart from the move of a start or resynchronization, the flag is high only while the stream holds the packet, and no write is presented after the flag falls until the next packet is taken. The whole index equals the commit index while the flag is low and moves only as the flag falls or at a start or resynchronization
      - accepted partitions only, a configuration changes only with its restart pulse, beats hold until taken
-     - bounded, 26 steps of half a cycle (13 core cycles), because the beat FIFO's clock gates sample their enables on the falling edge. A cover run reaches the first commit move after a start and the first fall of the flag at step 23, so the writing and whole index properties are checked over the first packet only. A planted fault that publishes the commit index as the whole index fails the proof at step 23
+     - bounded, 26 steps of half a cycle (13 core cycles), because the beat FIFO's clock gates sample their enables on the falling edge. A cover run reaches the first commit move after a start and the first fall of the flag at step 23, so the writing and whole index properties are checked over the first packet only. A planted fault that publishes the commit index as the whole index fails the proof at step 23. The bound ends inside the first packet, which is always a start, so the whole index of a later packet (the commit index at its decision) is checked only in the simulator, by ``a_whole_at_rise`` and ``a_whole_moves_at_end`` in every top-level test
      - every ``bmcr_tb`` test
 
 Every property module also runs in the simulator. The harnesses of the FIFO, the synchronizer, the arbiter and the resampler instantiate their property modules, and ``formal_props`` and ``formal_props_swapped`` drive the four harnesses with random stimulus that keeps to the assumptions, with the two clocks of the FIFO and the synchronizer in both speed orders. The property modules of the servo, the rate estimator and the ingress are bound to their units by the bind files that the proofs read, so they run in every top-level test and in every test of the servo and rate estimator unit testbenches. A netlist run leaves these binds out. The ingress proof's assumptions are stimulus constraints and stay in its harness, because in the block the register file and the talker provide them.
