@@ -102,42 +102,42 @@ Per-stream state that moves into a register array is read at the start of a visi
      - 7,959
      - One shadow and one active copy of each stream field, and one work copy for the commit in place of the four snapshots. The commit check runs in 12-cycle turns on one accumulator and one comparator pair. The twelve event counters sit in one array with one shared saturating incrementer and a pending flag per counter. Reads are selected from the captured address in the access phase with no read data register. Every byte lane, counter and configuration copy is written through its own clock gate instead of a load multiplexer per bit.
      - 4,000
-     - 3,239
+     - 3,220
    * - ingress, with the beat FIFO and timestamp store
      - 8,101
      - One copy of the base, ring depth and channel count for the packet in progress, the rest read from the active configuration. The per-stream index state is written only from the packet's write index and header, with no incrementer or comparator per stream, and every timestamp push goes through the store's RAM. Each beat FIFO entry is written through a clock gate. Gating the gap records as well saves about 500 cells more, but then left the core clock 21 ps short in one build, so they keep their multiplexers.
      - 5,600
-     - 5,609
+     - 5,551
    * - scheduler
      - 9,873
-     - The fill and the look-ahead come from the shared frame preparation and duplicate registers are gone, but the one time-shared playout datapath was not built: the four playout controllers remain, with 397 registers each. The fill, the wider overshoot of the measurement records, the latched partition and the checks of edge and period were added.
+     - The fill and the look-ahead come from the shared frame preparation and duplicate registers are gone, but the one time-shared playout datapath was not built: the four playout controllers remain, with 397 registers each. The fill and its whole index, the wider overshoot of the measurement records, the latched partition and the checks of edge and period were added.
      - 6,000
-     - 10,779
+     - 11,166
    * - codec ports, four
      - 7,720
      - The frame and slot decode moves into the framer. Only the enable crosses into the bit-clock domain through a synchronizer, and rate and channel count are taken at the period start that enables the port. A slot's sample is sent straight from the FIFO head, each FIFO side registers only its Gray pointer, and each FIFO entry is written through a clock gate.
      - 6,000
-     - 4,244
+     - 4,255
    * - rate estimator
      - 6,218
      - Three measurement slots instead of four, U and O kept modulo 2^48, the frame period kept with each measurement, and every width cut to what the loop arithmetic needs. The loop state of each stream is written through seven clock gates.
      - 4,400
-     - 4,246
+     - 4,276
    * - resampler
      - 3,424
      - unchanged
      - 3,450
-     - 3,292
+     - 3,350
    * - servo
      - 2,181
      - Lock qualified over elapsed ticks, and the adder and comparator selects registered with a carry-select adder for timing.
      - 2,300
-     - 2,405
+     - 2,406
    * - time base
      - 2,104
      - The tick grid kept modulo 2^36 units, the upper halves of local time compared as they arrive, and no copy of the latency or of the step window.
      - 1,900
-     - 1,416
+     - 1,418
    * - framer and reset synchronizers
      - 44
      - takes the shared frame and slot decode
@@ -147,14 +147,14 @@ Per-stream state that moves into a register array is read at the start of a visi
      - 2,962
      - follows from the registers that leave each unit
      - 2,300
-     - 3,736
+     - 3,813
    * - total
      - 50,583
      -
      - 36,100
-     - 39,035
+     - 39,524
 
-The figures after the changes come from one ``make synth`` of the whole block, and the synthesis optimizes across units, so a unit's figure can move by a few percent from build to build. The block is under 40,000 cells, with 208 integrated clock gates, but the plan's total of 36,100 is missed by 2,935, mainly in the scheduler, whose time-shared playout was not built and which now also holds each stream's fill sample. The core clock misses by 35.5 ps in synthesis with ideal clocks and is met with 18 ps in the layout estimate.
+The figures after the changes come from one ``make synth`` of the whole block, and the synthesis optimizes across units, so a unit's figure can move by a few percent from build to build. The block is under 40,000 cells, with 208 integrated clock gates, but the plan's total of 36,100 is missed by 3,424, mainly in the scheduler, whose time-shared playout was not built and which now also holds each stream's fill sample and its whole index. The core clock is met with 53.0 ps in synthesis with ideal clocks and with 4 ps in the layout estimate.
 
 The unit figures before the plan add up to 50,586, three more than the report's total, because the report counts some cells twice at unit boundaries.
 

@@ -15,27 +15,27 @@ The constraints in ``syn/bmcr.sdc`` define the core clock at 2,604 ps and the bi
      - result
    * - standard cells outside the macros
      - fewer than 40,000
-     - 39,035, of them 208 clock gates
+     - 39,524, of them 208 clock gates
    * - multipliers
      - exactly 2
      - 2, both in the resampler
    * - worst setup slack, core clock
      - 0 ps or more
-     - -35.5 ps (missed), from the resampler's coefficient operand through its multiplier into the product register
+     - 53.0 ps, from the resampler's weight operand through its interpolating multiplier into the scale register
    * - worst setup slack, core clock, synthesis estimate of the layout
      - 0 ps or more
-     - 18 ps
+     - 4 ps
    * - worst setup slack, bit clock
      - 0 ps or more
-     - 2,356 ps, on a Gray write pointer under its crossing bound of one core period
+     - 2,368 ps, on a Gray write pointer under its crossing bound of one core period
    * - worst crossing path into the core clock, under one core period
      - 0 ps or more
-     - 2,176 ps
+     - 2,013 ps
    * - word clock capture slack
      - 0 ps or more
      - 12,315 ps
 
-By unit the largest parts are the scheduler (10,779 cells), the ingress (5,609), the rate estimator (4,246), the resampler (3,292), the registers (3,239) and the four codec ports (4,244 together). The unit specification's area plan gives every unit's figure before and after the area work. The synthesis optimizes across units and builds for its own estimate of the layout, trading the time that the estimate leaves to spare for area, so the worst path of the netlist and its slack move from build to build by some tens of picoseconds when unrelated logic changes. The netlist timed with ideal clocks misses the core clock by 35.5 ps on the resampler's multiplier, while the estimate of the layout and the layout itself meet it.
+By unit the largest parts are the scheduler (11,166 cells), the ingress (5,551), the rate estimator (4,276), the resampler (3,350), the registers (3,220) and the four codec ports (4,255 together). The unit specification's area plan gives every unit's figure before and after the area work. The synthesis optimizes across units and builds for its own estimate of the layout, trading the time that the estimate leaves to spare for area, so the worst path of the netlist and its slack move from build to build by some tens of picoseconds when unrelated logic changes. The netlist timed with ideal clocks, the estimate of the layout and the layout itself all meet the core clock.
 
 Layout
 ------
@@ -57,23 +57,23 @@ The block is under the whole-block limit in synthesis and is laid out whole. The
      - result
    * - standard cells after synthesis
      - fewer than 40,000 for a whole-block layout
-     - 39,035
+     - 39,524
    * - logic cells after layout, clock tree and repair buffers included
      -
-     - 45,833 (7,218 um2)
+     - 45,696 (7,222 um2)
    * - tie cells after layout
      -
-     - 1,217
+     - 1,223
    * - fill, decap, tap and end cells
      -
-     - 84,892
+     - 89,744
    * - macros
      -
      - 11 (34,231 um2)
    * - core area
      -
      - 62,429 um2
-   * - unrouted nets, of 49,002
+   * - unrouted nets, of 48,858
      - none
      - 0
    * - router DRC violations
@@ -81,28 +81,28 @@ The block is under the whole-block limit in synthesis and is laid out whole. The
      - 0
    * - worst setup slack, core clock, WC and BC
      - 0 ps or more
-     - 266 ps and 704 ps
+     - 361 ps and 795 ps
    * - worst hold slack, core clock, WC and BC
      - 0 ps or more
-     - 38 ps and 14 ps
+     - 34 ps and 14 ps
    * - worst setup slack, bit clock, WC and BC
      - 0 ps or more
-     - 2,417 ps and 2,521 ps, on a Gray write pointer under its crossing bound
+     - 2,412 ps and 2,519 ps, on a Gray write pointer under its crossing bound
    * - worst hold slack, bit clock, WC and BC
      - 0 ps or more
-     - 68 ps and 26 ps
+     - 69 ps and 25 ps
    * - worst crossing path into the bit clock, WC and BC
      - 0 ps or more under its maximum delay
-     - 2,417 ps and 2,521 ps (the Gray write pointers, bound one core period)
+     - 2,412 ps and 2,519 ps (the Gray write pointers, bound one core period)
    * - worst crossing path into the core clock, WC and BC
      - 0 ps or more under its maximum delay
-     - 2,149 ps and 2,395 ps (one core period)
+     - 2,134 ps and 2,383 ps (one core period)
 
 Before the area work the block, then 50,583 cells in synthesis and past the limit, was laid out whole once as a trial with the same settings. It also routed with no DRC violation and met setup and hold at both corners (321 ps and 689 ps of setup slack on the core clock), with 56,660 logic cells after layout.
 
-In the layout of this RTL the worst setup path of the core clock at WC runs from ``time_i`` into the time base's advance register, and at BC from ``apb_req_i`` to ``apb_rsp_o`` within the 30% of the period that each port's delay leaves. The worst hold paths are flop-to-flop stages with little logic between them in the resampler and the port's reset synchronizers. The worst crossing into the core clock runs from a port's bit-side reset synchronizer to the clock gates of its FIFO entries, which the FIFO clears only while both sides are in reset. The flow's own final report gives the same worst setup slack and no slew, capacitance or fanout violation.
+In the layout of this RTL the worst setup path of the core clock at WC runs within the time base, from its local time register into its advance register, and at BC from ``apb_req_i`` to ``apb_rsp_o`` within the 30% of the period that each port's delay leaves. The worst hold paths are flop-to-flop stages with little logic between them: in the resampler at WC, into the timestamp store's macro at BC, and in the port's reset synchronizers on the bit clock. The worst crossing into the core clock runs from a port's group report to the scheduler's abort flag of that port. The flow's own final report gives the same worst setup slack and no slew, capacitance or fanout violation.
 
-Layout adds cells to the netlist: the 39,035 cells of synthesis became 45,833 logic cells, mostly buffers for hold, the clock tree and the ports. In the trial before the area work, 4,219 buffers were added (1,883 of them for hold, 351 in the clock tree and 303 at the ports). Note also that ASAP7's only flop with an asynchronous reset has a set pin as well, which the netlist ties high on every such flop. The flow gives each tied pin its own tie cell at floorplan and merges them during placement, so 1,208 remain.
+Layout adds cells to the netlist: the 39,524 cells of synthesis became 45,696 logic cells, mostly buffers for hold, the clock tree and the ports. In the trial before the area work, 4,219 buffers were added (1,883 of them for hold, 351 in the clock tree and 303 at the ports). Note also that ASAP7's only flop with an asynchronous reset has a set pin as well, which the netlist ties high on every such flop. The flow gives each tied pin its own tie cell at floorplan and merges them during placement, so 1,208 remain.
 
 Sign-off checks
 ~~~~~~~~~~~~~~~
@@ -142,19 +142,19 @@ The figures below were measured on the RTL of this release, from one run of ``ma
    * - synthesized netlist equal to the RTL
      - ``make equiv``
      - proved
-     - equivalent in 65 s, 32,931 compare points, none open
+     - equivalent in 21 s, 33,173 compare points, none open
    * - routed netlist equal to the RTL
      - ``make equiv``
      - proved
-     - equivalent in 69 s, 32,931 compare points, none open
+     - equivalent in 20 s, 33,173 compare points, none open
    * - ``bringup`` on the synthesized netlist
      - ``make gate-bringup``
      - passes
-     - pass, 9,614 checks and no failure over 2,386 us, in 127 s
+     - pass, 9,614 checks and no failure over 2,386 us, in 131 s
    * - ``bringup`` on the routed netlist
      - ``make gate-bringup``
      - passes
-     - pass, 9,614 checks and no failure over 2,386 us, in 91 s
+     - pass, 9,614 checks and no failure over 2,386 us, in 289 s
    * - control outputs known after reset from unknown values, synthesized netlist
      - ``make gate-reset-x``
      - every cycle checked

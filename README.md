@@ -84,7 +84,7 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | lock as above with 1 ms packets | within 20 ms | 13.8 ms (+100 ppm), 12.8 ms (-100 ppm) | `make test TEST=lock_time_1ms`, `TEST=lock_time_1ms_minus` |
 | reference departure after lock | within +/-100 ns of due time plus codec latency | worst 5.4 ns | `make test TEST=departure` |
 | change of reference between talkers 200 ppm apart | lock only after a full good run on the new reference, then within +/-100 ns | lock 26 ticks after the change (3.2 ms after the commit), worst 3.9 ns after lock | `make test TEST=ref_switch_200ppm` |
-| lock dropped at a change of reference | within two word-clock periods and one servo tick of the commit | `SERVO_LOCK` 0 and `SERVO_LOCK_CHANGE` set at the first poll, 1 us after the `COMMIT` write, for a new reference at 48 kHz, at 96 kHz and disabled | `make test TEST=ref_change_lock_drop` |
+| lock dropped at a change of reference | within two word-clock periods and one servo tick of the commit | `SERVO_LOCK` 0 and `SERVO_LOCK_CHANGE` set at the first poll, 1 us after the `COMMIT` write, for a new reference at 48 kHz, at 96 kHz and disabled, and for a change made during a bit-clock reset | `make test TEST=ref_change_lock_drop`, `TEST=ref_change_bclk_reset` |
 | buffer fill, talkers at +100 and -100 ppm, reset fill gains and limit, from equilibrium | within +/-2 samples of target, no slips | 47.79 to 47.84 and 48.16 to 48.21 samples for a target of 48, no slip | `make test TEST=fill_settle` |
 | buffer fill after the network delay moves by ten frames, talker 40 ppm fast, `FILL_SHIFTS` `KP_SHIFT` -4 and `KI_SHIFT` -7 and `FILL_LIMIT` 0x7FFF_FFFF (16 and 32 times the reset gains) | within +/-2 samples of target, no slips | 0.05 to 0.11 and 0.02 to 0.06 samples from the target of 64 over the last 10 ms, no slip; the ratio leaves its clamp 189.4 and 187.7 ms after the change, against bounds of 217.0 and 200.3 ms from the ratio clamp | `make test TEST=fill_offset`, `TEST=fill_offset_minus` |
 | buffer fill after the network delay moves by ten frames, talker 40 ppm fast, reset `FILL_SHIFTS` and `FILL_LIMIT` | within +/-2 samples of target, no slips, from ln(50) fill time constants (2.55 s) after the change | not measured on this release (see the known issues) | `make test TEST_LISTS=dv/tests/long.tests TEST=fill_offset_reset`, `TEST=fill_offset_reset_minus` |
@@ -92,19 +92,19 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | worst image, tones 1 to 20 kHz, ratio 1 +/- 200 ppm | -75 dB or below | -99.4 dB (20 kHz tone) | `make test TEST=unit_resampler_images_minus200`, `TEST=unit_resampler_images_plus200` |
 | jitter-buffer port, busy cycles a word-clock period at full load | mean at most 4,224 | mean 3,152, worst period 3,665 | `make test TEST=full_load` |
 | resampler issue cycles a period at full load | at most 6,144, at most 128 a job | mean 3,107, worst 3,454, worst job 128 | `make test TEST=full_load` |
-| standard cells outside the SRAM macros | fewer than 40,000 | 39,035 | `make synth` |
+| standard cells outside the SRAM macros | fewer than 40,000 | 39,524 | `make synth` |
 | multipliers in the Yosys statistics | exactly 2 | 2 | `make synth` |
-| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | -35.5 ps, missed (see the known issues), and 18 ps in the synthesis estimate of the layout | `make synth` |
-| worst setup slack, bit clock at 40,690 ps | 0 ps or more | 2,356 ps, on a Gray write pointer under its crossing bound | `make synth` |
-| paths between the clocks, each under its maximum delay (one core period into the core clock and from the Gray write pointers, one bit period otherwise) | 0 ps or more | 2,176 ps into the core clock, 2,356 ps into the bit clock | `make synth` |
-| layout: unrouted nets, router DRC violations | none | 0 of 49,002 signal nets and 0 | `make pnr` |
-| layout: worst setup slack, core clock, WC and BC | 0 ps or more | 266.0 ps and 703.8 ps | `make pnr` |
-| layout: worst setup slack, bit clock, WC and BC | 0 ps or more | 2,417.3 ps and 2,520.7 ps, on Gray write pointers under their crossing bound | `make pnr` |
-| layout: paths between the clocks under their maximum delays, WC and BC | 0 ps or more | into the bit clock 2,417.3 ps and 2,520.7 ps, into the core clock 2,148.9 ps and 2,395.0 ps | `make pnr` |
-| layout: worst hold slack, core clock and bit clock, WC | 0 ps or more | 37.8 ps and 67.5 ps | `make pnr` |
-| layout: worst hold slack, core clock and bit clock, BC | 0 ps or more | 13.9 ps and 26.4 ps | `make pnr` |
-| layout: cells and area | | 45,833 logic cells (7,218.1 um2) and 11 macros (34,230.9 um2), core area 62,429 um2 | `make pnr` |
-| synthesized and routed netlists equal to the RTL | proved | both equivalent, one whole-block proof each (65 s and 69 s, 32,931 compare points, none open), with the control rule off, so glitches and clock-domain crossings are not checked | `make equiv` |
+| worst setup slack, core clock at 2,604 ps, slow corner | 0 ps or more | 53.0 ps, and 4 ps in the synthesis estimate of the layout | `make synth` |
+| worst setup slack, bit clock at 40,690 ps | 0 ps or more | 2,368 ps, on a Gray write pointer under its crossing bound | `make synth` |
+| paths between the clocks, each under its maximum delay (one core period into the core clock and from the Gray write pointers, one bit period otherwise) | 0 ps or more | 2,013 ps into the core clock, 2,368 ps into the bit clock | `make synth` |
+| layout: unrouted nets, router DRC violations | none | 0 of 48,858 signal nets and 0 | `make pnr` |
+| layout: worst setup slack, core clock, WC and BC | 0 ps or more | 361.1 ps and 794.9 ps | `make pnr` |
+| layout: worst setup slack, bit clock, WC and BC | 0 ps or more | 2,412.0 ps and 2,519.1 ps, on Gray write pointers under their crossing bound | `make pnr` |
+| layout: paths between the clocks under their maximum delays, WC and BC | 0 ps or more | into the bit clock 2,412.0 ps and 2,519.1 ps, into the core clock 2,133.6 ps and 2,383.4 ps | `make pnr` |
+| layout: worst hold slack, core clock and bit clock, WC | 0 ps or more | 34.2 ps and 69.0 ps | `make pnr` |
+| layout: worst hold slack, core clock and bit clock, BC | 0 ps or more | 14.2 ps and 25.0 ps | `make pnr` |
+| layout: cells and area | | 45,696 logic cells (7,222.4 um2) and 11 macros (34,230.9 um2), core area 62,429 um2 | `make pnr` |
+| synthesized and routed netlists equal to the RTL | proved | both equivalent, one whole-block proof each (21 s and 20 s, 33,173 compare points, none open), with the control rule off, so glitches and clock-domain crossings are not checked | `make equiv` |
 | `bringup` on the synthesized and routed netlists | passes | pass on both, 9,614 checks, no failure | `make gate-bringup` |
 | control outputs known after reset from unknown values | every cycle checked | known on both netlists in all 40,000 core and 2,557 bit-clock cycles after reset release | `make gate-reset-x` |
 | formal proofs | every proof passes | 7 of 7 (3 unbounded, 4 bounded, depths in the verification document); the servo and rate estimator proofs leave `FREQ_LIMIT` and `FILL_LIMIT` free | `make formal` |
@@ -117,10 +117,9 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 
 - Buffer fill after a ten-frame change of the network delay at the reset fill gains is not measured on this release. `fill_offset_reset` and `fill_offset_reset_minus` simulate 3.3 s each, which takes three hours or more on one simulation thread, and their runs on this release's RTL had not finished when it was made. `fill_offset_cross` runs the same gains and delay change for 250 ms in CI and passes its fill sampling checks, but the fill cannot settle within it.
 - The fill sampling checks of the loop tests see a new sample only when the held value changes, because no port shows a sample event. A packet over which the ratio lies within 2^-16 / n of one (2.5 ppm for six-frame packets) can give a sample equal to the one before, so such packets are counted apart and not judged. `fill_edge_sweep` and `fill_edge_sweep_96k` keep the ratio off one and judge every packet.
-- The fill sample waits while a packet of its stream is being written, so a source that sends one stream's packets so slowly that their writes cover every preparation defers it for as long, and `FILL` and the records keep the older sample. Until a stream's first sample its records carry a fill of zero. The first measurement of a resampled stream ignores the fill, but a later one before the first sample would give the fill loop an error of `FILL_TARGET`, and the reference's alignment record can carry zero the same way (the servo does not use that field). No test sends such a source.
+- For up to one frame after a playing stream is resynchronized, `FILL` can show the new first index minus the old read position, until the stream returns to waiting. No record carries that value, because the stream's queued timestamps are discarded with the resynchronization.
 - Fill sample at 96 and 192 kHz below the largest channel count: a frame that fits in the free entries of the port FIFO is followed at once by the preparation of the next, so the sample moves by up to 2 samples at 96 kHz (up to 5 channels) and 4 at 192 kHz (up to 2 channels, 2 samples with 3) as a packet's arrival crosses them. At the largest channel count it moves by one sample at each frame. These steps follow from the pacing of the frames by the port FIFO (the unit specification, Scheduler, Fill), and only the largest channel count at 96 kHz is tested (`fill_edge_sweep_96k`).
-- Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 2,935 cells, mostly in the scheduler, whose time-shared playout datapath was not built (10,779 against 6,000).
-- Synthesis timing: the netlist timed with ideal clocks and wires by fan-out misses the core clock by 35.5 ps (`make synth`), on the resampler's path from its coefficient operand through the multiplier into the product register. Synthesis builds for its own estimate of the layout, which meets the clock by 18 ps, and trades the time that it leaves to spare for area, so the worst path of the netlist moves with unrelated changes. The layout meets the clock with 266.0 ps at WC.
+- Area plan: the block is under 40,000 cells, but the plan's unit budgets (36,100 in all) are missed by 3,424 cells, mostly in the scheduler, whose time-shared playout datapath was not built (11,166 against 6,000).
 - Servo lock margin with 1 ms packets: over the half frame of starting errors the unit test's worst lock is 16.0 ms after the first tick, and a fixed-point model gives 17.0 ms when every word takes effect one tick after its measurement. With the 2.3 ms that the reference takes to start playing after the enable, little of the 20 ms target is left. A 100 ppm frequency step after lock peaks at 88 to 100 ns of phase error with 1 ms packets in the same model.
 - Servo hand-over at an unlock: the integrator takes `I + P_old - P_new` only when the output clamp did not act and the sum lies within the limit, and keeps its value otherwise. The word is continuous across the change of gains only while the acquisition proportional gain is not above the tracking one. The servo's `period_i` port is no longer read, since the half-frame test takes the period that the measurement carries.
 - `fill_offset` and `fill_offset_minus` pass with little margin on their `RATIO` check (1.3 ppm for `fill_offset_minus`), because at the check point the fill loop, which is faster than the timestamp loop at the test's gains, still moves the trim. Each simulates about 290 ms and takes about 1,000 s of wall time on one simulation thread, so a test's wall-clock limit is 1,800 s, and under heavy load they can still reach it.
@@ -128,7 +127,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - `make coverage` was not run to its end on this release's RTL: its run, four tests at a time beside other simulations, had passed 14 of its 140 tests when the release was made, so the coverage figures come from the RTL before the fill was sampled only after whole packets. `make coverage` is not in CI. Its whole run took 13,693 CPU seconds on a shared machine (3,320 s of wall time with five tests at a time on 8 cores, so well over an hour on two cores), because Verilator simulates the top level at only 125 to 288 us a CPU second, mostly in the evaluation of the gated clocks. CI runs five tests under Verilator instead. In the counter array of the register file no test leaves an event waiting for the shared incrementer or brings a counter to its maximum.
 - The property modules of the asynchronous FIFO, the toggle synchronizer, the arbiter and the resampler run in the simulator only in `formal_props` and `formal_props_swapped`, not in the top-level tests. The servo, rate estimator and ingress property modules are bound to internal nets by name.
 - Mutant proofs do not use eqy, whose `sat` strategy passed a planted change that is not equivalent. m24 and m25 are proved by Yosys's equivalence passes with every other net matched. The proof of m45 from reset took 342 s in CI but up to an hour on a heavily loaded machine, and a proof that reaches 7,200 s fails `make mutants`. m41 is waived on the evidence of tests and m21 by reasoning. `missed_group_frames`, which kills m15 and m47, reads the scheduler's ports and does not run on a netlist.
-- A change of reference to a stream whose port is in a bit-clock reset is announced to the servo only when the port has left reset, because the stream reaches no group boundary before, so until then the lock stays up to holdover. A selection that moves away from a stream and back within one group still announces a change when it returns, and the servo drops its lock.
+- A selection that moves away from a stream and back within one group still announces a change when it returns, and the servo drops its lock.
 - A core reset within about one bit clock of the period start that enables a port can capture the rate and channel count while they change. The port stops at the next period start, because its enable is then low, and captures both again at its next enable. A core reset holds each port's core side in reset until the bit clock runs.
 - `RATIO` and `PHASE_ERROR` keep their values for the one cycle in which a stream stops being resampled. No APB read returns them together with a `STATE` that is not playing.
 - A write of `COEF_DATA_HI` with `pstrb[0]` low still writes the table word, with the held high byte, and advances `COEF_INDEX`. The interface's byte-lane rule does not state this.
