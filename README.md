@@ -23,9 +23,9 @@ Beatrice-MCR is a synchronous audio networking listener block in SystemVerilog. 
                                                      +-----------+
 ```
 
-## Release 1.0
+## Release 1.0.1
 
-This is release 1.0 of Beatrice-MCR. It has every feature of its requirements, its RTL passes the layout, equivalence and gate-level checks listed under measured results, and every finding of the design review is covered by the test or run named in `doc/design_review.rst`. The known issues at the end of this file stand against it, and none of them corrupts audio data or hangs the block.
+This is release 1.0.1 of Beatrice-MCR, release 1.0 with repairs of its RTL. It has every feature of its requirements, its RTL passes the layout, equivalence and gate-level checks listed under measured results, and every finding of the design review is covered by the test or run named in `doc/design_review.rst`. The known issues at the end of this file stand against it, and none of them corrupts audio data or hangs the block.
 
 ## Features
 
@@ -33,7 +33,7 @@ This is release 1.0 of Beatrice-MCR. It has every feature of its requirements, i
 - Late, missing, discontinuous, malformed and overrunning packets are dropped, zero-filled or resynchronized as the interface specifies, and counted. Two gaps closer than the mute ramp share one ramp.
 - One single-port jitter-buffer RAM of 12,288 words, partitioned into per-channel rings, with a first valid index so that a stream never plays unwritten words.
 - Media clock servo: a type-II PI loop from the reference stream's phase error to a 32-bit frequency word every 125 us, with acquisition and tracking gains scaled to the packet interval, anti-windup, lock qualified over elapsed ticks, holdover and realignment. The servo and the rate estimator share one module of loop arithmetic and one of lock runs.
-- Rate estimator: a timestamp loop and a slower fill loop per resampled stream, ratio clamped to 1 +/- 1,000 ppm, starting at equilibrium. The fill loop may move a stream against its presentation times by up to `FILL_LIMIT` (2.56 ms at reset) to hold its ring at the target. The fill is sampled in the first frame prepared after a packet has been written whole, so it is the level just after the packet landed, and the loop and the `FILL` register use that held sample.
+- Rate estimator: a timestamp loop and a slower fill loop per resampled stream, ratio clamped to 1 +/- 1,000 ppm, starting at equilibrium. The fill loop may move a stream against its presentation times by up to `FILL_LIMIT` (2.56 ms at reset) to hold its ring at the target. The fill is sampled in the first frame prepared after a packet has been written whole, so it is the level just after the packet landed, and the loop and the `FILL` register use that held sample. A stream starts from the commit index after its latest whole packet, so neither its start nor its fill sample waits on the pace of the source's beats.
 - Polyphase resampler with 64 taps, 128 phases and linear interpolation between phases, from a symmetric 8,193-point prototype stored as 4,096 coefficient and delta pairs.
 - Four TDM ports at 48, 96 or 192 kHz with 32-bit slots on a 24.576 MHz bit clock. A word-clock period of the wrong length costs only the group it cuts, and later groups leave at their own edges.
 - APB4 registers with shadowed per-stream configuration, a commit whose partition check never leaves two enabled rings on one word (a refused stream is stopped and its reason is readable), status, counters and interrupts. The C header is `sw/bmcr_regs.h`.
