@@ -70,7 +70,7 @@ This is release 1.0.1 of Beatrice-MCR, release 1.0 with repairs of its RTL. It h
 | `make gate-bringup` | after `make pnr`: the `bringup` test on the synthesized and the routed netlist with the cell models | no |
 | `make gate-reset-x` | after `make pnr`: each netlist started from unknown values, through reset, checking that every control output is known | no |
 
-`.ci/run` runs the targets marked for CI. On a clean clone on 8 cores it took 45 minutes, with a coverage run sharing the machine from the end of the test step on: lint 5 s, elab under a second, test 1,496 s, formal 179 s, the Verilator build with its five tests 202 s, and mutants 713 s. The test step is set by `fill_offset`, `fill_offset_minus` and `fill_offset_cross`, which simulate 260 to 290 ms each, and the mutants step by the proof of m45. Each test of the simulator runs on one thread, one test a core. The resampler precision checks need NumPy and SciPy, which the CI script installs from PyPI. The team's synthesis, layout, simulation and equivalence tools, their versions and the step each one runs are listed in `tools/README.rst`.
+`.ci/run` runs the targets marked for CI. On a clean clone on 8 cores it took 22 minutes, with four long runs and a coverage run sharing the machine: lint 3 s, elab under a second, test 854 s, formal 82 s, the Verilator build with its five tests 89 s, and mutants 263 s. The test step is set by `fill_offset`, `fill_offset_minus` and `fill_offset_cross`, which simulate 260 to 290 ms each, and the mutants step by the proof of m45. Each test of the simulator runs on one thread, one test a core. The resampler precision checks need NumPy and SciPy, which the CI script installs from PyPI. The team's synthesis, layout, simulation and equivalence tools, their versions and the step each one runs are listed in `tools/README.rst`.
 
 The block is laid out whole, from `syn/config.mk` and `syn/bmcr.sdc`, because synthesis gives fewer than 40,000 standard cells.
 
@@ -126,7 +126,8 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - The ingress model of the testbench classifies packets against the tail and horizon that the scheduler publishes, sampled at each packet's first beat, so a scheduler fault in those values shows only in the output comparisons. A change of the tail within the few cycles before the ingress reads it, with a packet exactly on a bound, would make the model and the RTL disagree. Netlist runs and the reference stream of `overrun` use an estimate from the codec outputs instead.
 - `make coverage` was not run to its end on this release's RTL: its run, four tests at a time beside other simulations, had passed 14 of its 140 tests when the release was made, so the coverage figures come from the RTL before the fill was sampled only after whole packets. `make coverage` is not in CI. Its whole run took 13,693 CPU seconds on a shared machine (3,320 s of wall time with five tests at a time on 8 cores, so well over an hour on two cores), because Verilator simulates the top level at only 125 to 288 us a CPU second, mostly in the evaluation of the gated clocks. CI runs five tests under Verilator instead. In the counter array of the register file no test leaves an event waiting for the shared incrementer or brings a counter to its maximum.
 - The property modules of the asynchronous FIFO, the toggle synchronizer, the arbiter and the resampler run in the simulator only in `formal_props` and `formal_props_swapped`, not in the top-level tests. The servo, rate estimator and ingress property modules are bound to internal nets by name.
-- Mutant proofs do not use eqy, whose `sat` strategy passed a planted change that is not equivalent. m24 and m25 are proved by Yosys's equivalence passes with every other net matched. The proof of m45 from reset took 342 s in CI but up to an hour on a heavily loaded machine, and a proof that reaches 7,200 s fails `make mutants`. m41 is waived on the evidence of tests and m21 by reasoning. `missed_group_frames`, which kills m15 and m47, reads the scheduler's ports and does not run on a netlist.
+- Mutant proofs do not use eqy, whose `sat` strategy passed a planted change that is not equivalent. m24 and m25 are proved by Yosys's equivalence passes with every other net matched. The proof of m45 from reset took 263 s in CI but up to an hour on a heavily loaded machine, and a proof that reaches 7,200 s fails `make mutants`. m41 is waived on the evidence of tests and m21 by reasoning. `missed_group_frames`, which kills m15 and m47, reads the scheduler's ports and does not run on a netlist.
+- The tests of a source that paces its beats run its talker at the word clock's rate with no jitter, so a `FILL` sample one packet old reads the same value and only the packets after the three-frame delay of `paced_source_start` can show one. That test judges the frames that may take the sample only for its 8-channel 48 kHz port, its phases step by 2.6 us, and the reference restarts of `paced_reference_start` keep the lock, so they check alignment and not acquisition. `ref_change_bclk_back` sees its second announcement only at the servo's input, because with the lock already low nothing at the ports changes, and `look_ahead_paced_switch` and `paced_start_fill` judge the scheduler from its internal signals.
 - A selection that moves away from a stream and back within one group still announces a change when it returns, and the servo drops its lock.
 - A core reset within about one bit clock of the period start that enables a port can capture the rate and channel count while they change. The port stops at the next period start, because its enable is then low, and captures both again at its next enable. A core reset holds each port's core side in reset until the bit clock runs.
 - `RATIO` and `PHASE_ERROR` keep their values for the one cycle in which a stream stops being resampled. No APB read returns them together with a `STATE` that is not playing.
