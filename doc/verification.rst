@@ -525,7 +525,7 @@ The cover points are concurrent ``cover property`` statements in ``bmcr_tb_cover
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``make coverage`` with seed 1 on the RTL before the fill was sampled only after whole packets, which differs from this release in the ingress's writing flag and the scheduler's use of it, with ``COV_JOBS=5`` under ``nice`` on a machine that ran other simulations beside it on 8 cores. The run took 3,320 s of wall time and 13,693 CPU seconds, 534 s of the wall time the build of the seven testbenches. It merges the 136 tests that passed. No line is excluded.
+The figures below come from one run of ``make coverage`` with seed 1 on the RTL of this release, with ``COV_JOBS=4`` under ``nice`` on a machine that ran CI and four long runs beside it on 8 cores. The run took 2,876 s of wall time and 8,504 CPU seconds, 192 s of the wall time the build of the seven testbenches. It merges all 146 tests, which passed. No line is excluded.
 
 .. list-table::
    :header-rows: 1
@@ -535,15 +535,15 @@ The figures below come from one run of ``make coverage`` with seed 1 on the RTL 
      - result
    * - lines of ``rtl/``
      - 90 %
-     - 98.2 % (2,564 of 2,611)
+     - 98.2 % (2,599 of 2,646)
    * - branches of ``rtl/``
      - 90 %
-     - 97.8 % (2,183 of 2,233)
+     - 97.8 % (2,203 of 2,252)
    * - cover points
      - every point hit
      - 70 of 70
 
-No test failed, reached its limit or crashed, apart from the known failure ``fill_arrival_edge``, which failed as in the simulator. The least covered unit is the counter array of the register file (88.6 % of lines and 80.0 % of branches). No test leaves a counter event waiting for the shared incrementer, and none brings a counter to its maximum.
+No test failed, reached its limit or crashed. The least covered unit is the counter array of the register file (88.6 % of lines and 80.0 % of branches). No test leaves a counter event waiting for the shared incrementer, and none brings a counter to its maximum.
 
 Run time
 ~~~~~~~~
@@ -566,6 +566,6 @@ The testbench makes 2.13 time steps per core cycle, one at each edge of the core
 
 Explicit X assignments cost nothing measurable in an earlier profile, so ``--x-assign unique`` is kept. ``--threads`` was not tried, because the run keeps every core busy with one test each and CI has two cores.
 
-In the whole run above, the 68 top-level tests simulated 1,105 ms in 6,825 CPU seconds, from 125 to 288 us per CPU second by test, and the unit testbenches simulated 1,100 to 3,300 us per CPU second, 189 CPU seconds in all. The longest tests were ``fill_offset`` and ``fill_offset_minus`` (100 ms simulated, 614 CPU seconds each), ``meas_count_plus1000`` (62 ms, 361 s) and ``fill_settle`` (58 ms, 374 s). Under the load each test got about a third of a core.
+In a whole run on an earlier RTL, the 68 top-level tests simulated 1,105 ms in 6,825 CPU seconds, from 125 to 288 us per CPU second by test, and the unit testbenches simulated 1,100 to 3,300 us per CPU second, 189 CPU seconds in all. The longest tests were ``fill_offset`` and ``fill_offset_minus`` (100 ms simulated, 614 CPU seconds each), ``meas_count_plus1000`` (62 ms, 361 s) and ``fill_settle`` (58 ms, 374 s). Under the load each test got about a third of a core.
 
 From these CPU times, ``make coverage`` on the two cores of CI would take about 8,072 / 2 s, 67 minutes, and on 8 cores at least the 614 s of the longest test plus the build. When ``fill_offset`` and ``fill_offset_minus`` simulate about 305 and 288 ms, they add about 2,400 CPU seconds, which gives about 87 minutes on two cores and at least 31 minutes on eight, bounded by ``fill_offset`` alone. With the rest of ``.ci/run`` (17 minutes on 8 cores before this change) the whole of CI is then over 45 minutes on 8 cores and over the 120 minutes of CI on 2 cores, so the 30-minute aim is not met. The CPU times were taken at a load of 20 to 35 on 8 cores, which inflates them by an amount that was not measured.

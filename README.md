@@ -108,7 +108,7 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | `bringup` on the synthesized and routed netlists | passes | pass on both, 9,614 checks, no failure | `make gate-bringup` |
 | control outputs known after reset from unknown values | every cycle checked | known on both netlists in all 40,000 core and 2,557 bit-clock cycles after reset release | `make gate-reset-x` |
 | formal proofs | every proof passes | 7 of 7 (3 unbounded, 4 bounded, depths in the verification document); the servo and rate estimator proofs leave `FREQ_LIMIT` and `FILL_LIMIT` free | `make formal` |
-| line and branch coverage of the RTL, and the cover points | 90 % each, every cover point hit | 98.2 % (2,564 of 2,611) and 97.8 % (2,183 of 2,233) over 136 tests under Verilator, 70 of 70 cover points hit, on the RTL before the fill was sampled only after whole packets (see the known issues) | `make coverage` |
+| line and branch coverage of the RTL, and the cover points | 90 % each, every cover point hit | 98.2 % (2,599 of 2,646) and 97.8 % (2,203 of 2,252) over 146 tests under Verilator, 70 of 70 cover points hit | `make coverage` |
 | mutants | every row killed, proved equivalent or waived (at most two) | 25 killed, 3 proved equivalent, 2 waived, none surviving of 30, every row in CI | `make mutants` |
 
 ## Known issues
@@ -124,7 +124,7 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 - Servo hand-over at an unlock: the integrator takes `I + P_old - P_new` only when the output clamp did not act and the sum lies within the limit, and keeps its value otherwise. The word is continuous across the change of gains only while the acquisition proportional gain is not above the tracking one. The servo's `period_i` port is no longer read, since the half-frame test takes the period that the measurement carries.
 - `fill_offset` and `fill_offset_minus` pass with little margin on their `RATIO` check (1.3 ppm for `fill_offset_minus`), because at the check point the fill loop, which is faster than the timestamp loop at the test's gains, still moves the trim. Each simulates about 290 ms and takes about 1,000 s of wall time on one simulation thread, so a test's wall-clock limit is 1,800 s, and under heavy load they can still reach it.
 - The ingress model of the testbench classifies packets against the tail and horizon that the scheduler publishes, sampled at each packet's first beat, so a scheduler fault in those values shows only in the output comparisons. A change of the tail within the few cycles before the ingress reads it, with a packet exactly on a bound, would make the model and the RTL disagree. Netlist runs and the reference stream of `overrun` use an estimate from the codec outputs instead.
-- `make coverage` was not run to its end on this release's RTL: its run, four tests at a time beside other simulations, had passed 14 of its 140 tests when the release was made, so the coverage figures come from the RTL before the fill was sampled only after whole packets. `make coverage` is not in CI. Its whole run took 13,693 CPU seconds on a shared machine (3,320 s of wall time with five tests at a time on 8 cores, so well over an hour on two cores), because Verilator simulates the top level at only 125 to 288 us a CPU second, mostly in the evaluation of the gated clocks. CI runs five tests under Verilator instead. In the counter array of the register file no test leaves an event waiting for the shared incrementer or brings a counter to its maximum.
+- `make coverage` is not in CI. Its whole run on this release took 8,504 CPU seconds (2,876 s of wall time with four tests at a time on 8 cores shared with other runs, so over an hour on two cores), because Verilator simulates the top level at only 125 to 288 us a CPU second, mostly in the evaluation of the gated clocks. CI runs five tests under Verilator instead. In the counter array of the register file no test leaves an event waiting for the shared incrementer or brings a counter to its maximum.
 - The property modules of the asynchronous FIFO, the toggle synchronizer, the arbiter and the resampler run in the simulator only in `formal_props` and `formal_props_swapped`, not in the top-level tests. The servo, rate estimator and ingress property modules are bound to internal nets by name.
 - Mutant proofs do not use eqy, whose `sat` strategy passed a planted change that is not equivalent. m24 and m25 are proved by Yosys's equivalence passes with every other net matched. The proof of m45 from reset took 263 s in CI but up to an hour on a heavily loaded machine, and a proof that reaches 7,200 s fails `make mutants`. m41 is waived on the evidence of tests and m21 by reasoning. `missed_group_frames`, which kills m15 and m47, reads the scheduler's ports and does not run on a netlist.
 - The tests of a source that paces its beats run its talker at the word clock's rate with no jitter, so a `FILL` sample one packet old reads the same value and only the packets after the three-frame delay of `paced_source_start` can show one. That test judges the frames that may take the sample only for its 8-channel 48 kHz port, its phases step by 2.6 us, and the reference restarts of `paced_reference_start` keep the lock, so they check alignment and not acquisition. `ref_change_bclk_back` sees its second announcement only at the servo's input, because with the lock already low nothing at the ports changes, and `look_ahead_paced_switch` and `paced_start_fill` judge the scheduler from its internal signals.
