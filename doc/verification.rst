@@ -307,7 +307,7 @@ The results below come from ``make test TEST=name SEED=1``.
 Long runs
 ---------
 
-``dv/tests/long.tests`` holds runs that take too long for CI, and ``make test TEST_LISTS=dv/tests/long.tests TEST=name`` runs one of them. Each simulates about 3.3 s, which takes 2.5 to 4 hours in the simulator on one thread of a machine shared with other runs, so a run should set ``TEST_TIMEOUT=0``, which turns the time-out of a test off.
+``dv/tests/long.tests`` holds runs that take too long for CI, and ``make test TEST_LISTS=dv/tests/long.tests TEST=name`` runs one of them. Each simulates about 3.3 s, which took about 105 minutes in the simulator on one thread of an 8-core machine shared with other runs, and far longer on a heavily loaded one, so a run should set ``TEST_TIMEOUT=0``, which turns the time-out of a test off.
 
 ``fill_offset_reset`` and ``fill_offset_reset_minus`` are ``fill_offset`` and ``fill_offset_minus`` at the reset ``FILL_SHIFTS`` (``KP_SHIFT`` 0, ``KI_SHIFT`` -2) and ``FILL_LIMIT`` (2.56 ms), which the test reads back before it waits. Their check times come from the fill loop. At these gains the loop is of first order with a time constant tau of ``frame_ns * 2^FILL_KI_SHIFT`` updates (5,208), 651 ms at 48 kHz with one measurement per 125 us packet. Ten samples of fill error move theta by 40 ns an update at first, which the timestamp loop follows at 320 ppm, so the ratio stays inside its clamp and the loop stays linear. The timestamp loop settles in 32 ms and is of type II, so it adds almost no lag. A fill error e0 then decays as ``e0 * exp(-t / tau)``.
 
@@ -333,7 +333,37 @@ Long runs
 
 The sampled fill adds its own disturbance. It is taken at a frame boundary, so it lies up to one sample under the fill just after the packet landed and steps by one sample each time the talker's packets cross a frame (see ``fill_arrival``), every 0.52 s with a talker 40 ppm fast. A first-order loop answers this sawtooth with a steady swing of ``FILL`` from about 0.57 samples above the target to 0.43 below it, inside the +/-2 samples. Over 10 ms from the check time every ``FILL`` read must lie within +/-2 samples of the target, and so must every read after it, one each 100 us. Over 10 ms from the steady value ``FILL`` must lie within +/-2 samples, ``RATIO`` must be at the talker's rate within 8 ppm plus the fill trim's slope and never at its clamp, the fill sampling checks of ``fill_offset`` must pass, no sample may be skipped or repeated over the whole run and no stream may set an event. The test notes ``FILL`` and ``RATIO`` every 100 ms against the first-order decay, lists every read outside +/-2 samples from the check time on with the held sample that replaced it, and reports the last read outside +/-2 samples against tau ln(e0 / 2) and the worst distance from the target in both windows.
 
-The runs on this release's RTL had not finished when it was made, so no result is given here.
+Both pass on the RTL of this release with seed 1 (``make test TEST_LISTS=dv/tests/long.tests TEST=fill_offset_reset TEST_TIMEOUT=0``, and the same for ``fill_offset_reset_minus``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``fill_offset_reset``
+     - ``fill_offset_reset_minus``
+   * - fill error just after the change
+     - +9.993 samples
+     - -10.003 samples
+   * - last ``FILL`` read outside +/-2 samples (first-order loop)
+     - 1,266.7 ms after the change (1,047.4 ms)
+     - 1,120.1 ms after the change (1,048.0 ms)
+   * - worst distance from the target over 10 ms from the check time (2,546.9 ms)
+     - 0.207 samples
+     - 0.203 samples
+   * - worst distance from the target over 10 ms from the steady value (3,255.2 ms)
+     - 0.253 samples
+     - 0.384 samples
+   * - ``RATIO`` at the end, talker 40.002 ppm fast
+     - 32.150 ppm
+     - 27.934 ppm
+   * - ``FILL`` reads that were not the held sample, records without a held sample, packets without a new sample
+     - 0 of 33,389, 0 of 26,133, 0 of 26,132
+     - 0 of 33,389, 0 of 26,129, 0 of 26,130
+   * - packets at a ratio that allows an equal sample, not judged
+     - 0
+     - 15 of 64
+
+The last read outside +/-2 samples comes 72 and 219 ms later than the first-order loop gives, well before the check time. No sample was skipped or repeated, and no stream set an event.
 
 Formal proofs
 -------------

@@ -87,7 +87,7 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 | lock dropped at a change of reference | within two word-clock periods and one servo tick of the commit | `SERVO_LOCK` 0 and `SERVO_LOCK_CHANGE` set at the first poll, 1 us after the `COMMIT` write, for a new reference at 48 kHz, at 96 kHz and disabled, and for a change made during a bit-clock reset | `make test TEST=ref_change_lock_drop`, `TEST=ref_change_bclk_reset` |
 | buffer fill, talkers at +100 and -100 ppm, reset fill gains and limit, from equilibrium | within +/-2 samples of target, no slips | 47.79 to 47.84 and 48.16 to 48.21 samples for a target of 48, no slip | `make test TEST=fill_settle` |
 | buffer fill after the network delay moves by ten frames, talker 40 ppm fast, `FILL_SHIFTS` `KP_SHIFT` -4 and `KI_SHIFT` -7 and `FILL_LIMIT` 0x7FFF_FFFF (16 and 32 times the reset gains) | within +/-2 samples of target, no slips | 0.05 to 0.11 and 0.02 to 0.06 samples from the target of 64 over the last 10 ms, no slip; the ratio leaves its clamp 189.4 and 187.7 ms after the change, against bounds of 217.0 and 200.3 ms from the ratio clamp | `make test TEST=fill_offset`, `TEST=fill_offset_minus` |
-| buffer fill after the network delay moves by ten frames, talker 40 ppm fast, reset `FILL_SHIFTS` and `FILL_LIMIT` | within +/-2 samples of target, no slips, from ln(50) fill time constants (2.55 s) after the change | not measured on this release (see the known issues) | `make test TEST_LISTS=dv/tests/long.tests TEST=fill_offset_reset`, `TEST=fill_offset_reset_minus` |
+| buffer fill after the network delay moves by ten frames, talker 40 ppm fast, reset `FILL_SHIFTS` (`KP_SHIFT` 0, `KI_SHIFT` -2) and `FILL_LIMIT` (2.56 ms) | within +/-2 samples of target, no slips, from ln(50) fill time constants (2.55 s) after the change | 0.207 and 0.203 samples from the target of 64 at worst over 10 ms from 2.55 s, 0.253 and 0.384 over 10 ms from 3.26 s (5 time constants); every read inside +/-2 samples from 1,266.7 and 1,120.1 ms after the change on, against 1,047 ms for a first-order loop; no slip | `make test TEST_LISTS=dv/tests/long.tests TEST=fill_offset_reset`, `TEST=fill_offset_reset_minus` |
 | THD+N, 997 Hz at -1 dBFS, ratio 1 +/- 200 ppm | -100 dB or better | -118.4 dB | `make test TEST=unit_resampler_thd_minus200`, `TEST=unit_resampler_thd_plus200` |
 | worst image, tones 1 to 20 kHz, ratio 1 +/- 200 ppm | -75 dB or below | -99.4 dB (20 kHz tone) | `make test TEST=unit_resampler_images_minus200`, `TEST=unit_resampler_images_plus200` |
 | jitter-buffer port, busy cycles a word-clock period at full load | mean at most 4,224 | mean 3,152, worst period 3,665 | `make test TEST=full_load` |
@@ -115,7 +115,7 @@ Each figure below was measured on seed 1 by the make target named with it, on th
 
 Each line is a failing test, a missed target or a feature not yet built, with its reason. None of them corrupts audio data or hangs the block.
 
-- Buffer fill after a ten-frame change of the network delay at the reset fill gains is not measured on this release. `fill_offset_reset` and `fill_offset_reset_minus` simulate 3.3 s each, which takes three hours or more on one simulation thread, and their runs on this release's RTL had not finished when it was made. `fill_offset_cross` runs the same gains and delay change for 250 ms in CI and passes its fill sampling checks, but the fill cannot settle within it.
+- `fill_offset_reset` and `fill_offset_reset_minus`, the ten-frame delay change at the reset fill gains, are kept out of CI, because each simulates 3.3 s, which took about 105 minutes on one simulation thread of an 8-core machine shared with other runs. `fill_offset_cross` runs the same gains and delay change for 250 ms in CI and checks the fill sampling, but the fill cannot settle within it.
 - The fill sampling checks of the loop tests see a new sample only when the held value changes, because no port shows a sample event. A packet over which the ratio lies within 2^-16 / n of one (2.5 ppm for six-frame packets) can give a sample equal to the one before, so such packets are counted apart and not judged. `fill_edge_sweep` and `fill_edge_sweep_96k` keep the ratio off one and judge every packet.
 - For up to one frame after a playing stream is resynchronized, `FILL` can show the new first index minus the old read position, until the stream returns to waiting. No record carries that value, because the stream's queued timestamps are discarded with the resynchronization.
 - Fill sample at 96 and 192 kHz below the largest channel count: a frame that fits in the free entries of the port FIFO is followed at once by the preparation of the next, so the sample moves by up to 2 samples at 96 kHz (up to 5 channels) and 4 at 192 kHz (up to 2 channels, 2 samples with 3) as a packet's arrival crosses them. At the largest channel count it moves by one sample at each frame. These steps follow from the pacing of the frames by the port FIFO (the unit specification, Scheduler, Fill), and only the largest channel count at 96 kHz is tested (`fill_edge_sweep_96k`).
